@@ -1,0 +1,50 @@
+# Pukekohe-DFE build, lint, elaboration and tests.
+
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+BUILD ?= build
+JOBS ?= 2
+
+RTL_F := rtl/pk_dfe.f
+INC := +incdir+rtl/include
+
+# Shipped builds: EC_ENABLE, TR_ENABLE, BIQUAD_ENABLE
+BUILDS := 0_0_1 0_0_0
+
+.PHONY: all lint elab test clean
+
+all: lint elab test
+
+include $(wildcard dv/mk/*.mk)
+
+# LINT
+lint: $(addprefix lint_,$(BUILDS))
+
+lint_%:
+	@set -euo pipefail; b=$*; ec=$${b%%_*}; rest=$${b#*_}; tr=$${rest%%_*}; bq=$${rest#*_}; \
+	echo "lint EC_ENABLE=$$ec TR_ENABLE=$$tr BIQUAD_ENABLE=$$bq"; \
+	$(VERILATOR) --lint-only -Wall $(INC) lint/verilator.vlt -f $(RTL_F) --top-module pk_dfe_top \
+	  -GEC_ENABLE=$$ec -GTR_ENABLE=$$tr -GBIQUAD_ENABLE=$$bq; \
+	$(SLANG) -q --top pk_dfe_top -I rtl/include -f $(RTL_F) \
+	  -G EC_ENABLE=$$ec -G TR_ENABLE=$$tr -G BIQUAD_ENABLE=$$bq
+
+# ELABORATION
+elab: $(addprefix elab_,$(BUILDS))
+
+elab_%:
+	@set -euo pipefail; b=$*; ec=$${b%%_*}; rest=$${b#*_}; tr=$${rest%%_*}; bq=$${rest#*_}; \
+	mkdir -p $(BUILD)/elab; log=$(BUILD)/elab/elab_$$b.log; \
+	echo "elab EC_ENABLE=$$ec TR_ENABLE=$$tr BIQUAD_ENABLE=$$bq"; \
+	EC=$$ec TR=$$tr BQ=$$bq $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null || { tail -30 $$log; exit 1; }; \
+	grep -q "ELAB CLEAN" $$log || { echo "elab: no verdict in $$log"; exit 1; }
+
+# TESTS
+test: $(TEST_TARGETS)
+	@echo "all test targets passed: $(TEST_TARGETS)"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1189 @@
+Pukekohe-DFE interface specification
+====================================
+
+Pukekohe-DFE equalizes a full-duplex 31.25 Mb/s PAM-8 line (10.4167 MBd) for a
+seabed-node modem. The ADC delivers two samples per symbol. We subtract the
+echo of our own transmitter, condition the samples (AGC and baseline wander),
+interpolate them onto the far end's symbol clock, filter them with a 32-tap T/2
+FFE and cancel the remaining postcursor ISI with a 16-tap DFE whose tail is
+extended by two first-order IIR sections and one biquad. Every decision leaves
+the block at one fixed latency, because the link also carries time transfer.
+
+This note fixes everything that can be seen at the ports and registers. The
+reference model and the tests are written from it. Where it says "the model" it
+means that a per-symbol bit-exact model must follow the rule given.
+
+Block structure
+---------------
+
+.. code-block:: text
+
+   adc_strobe ──► strobe      ──► echo       ──► line        ──► timing     ──► FFE ──► DFE and ──► dec_*
+   adc_sample     supervisor      canceller      conditioner     recovery            slicer
+   tx_strobe  ──► (pk_seq)        (pk_ec)        (pk_lc)         (pk_tr)      (pk_ffe)  (pk_dfe)
+   tx_symbol                                       ▲  ▲                                  │
+                                                   │  └──────── error, decision ─────────┤
+   APB4 ◄──► pk_regs ◄──► pk_mon (banks A, P, C, G) ──► coefficients ──► pk_ffe, pk_dfe  │
+                          pk_seq (sequencer, MSE, lock, alarm) ◄─────────────────────────┘
+
+There is one clock (clk, 333.33 MHz). Every event is a one-cycle strobe on it.
+Nothing stalls and there is no backpressure. The schedule is the flow control.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - EC_ENABLE
+     - 0
+     - 1 builds the echo canceller, 0 replaces it with one register
+   * - TR_ENABLE
+     - 0
+     - 1 builds timing recovery, 0 replaces it with a matched delay of the same length
+   * - BIQUAD_ENABLE
+     - 1
+     - 1 builds the biquad tail section, 0 leaves it out
+
+The latency constant is the same in every build.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - clk
+     - in
+     - 1
+     - block clock, 333.33 MHz
+   * - rst_n
+     - in
+     - 1
+     - asynchronous reset, active low, deasserted through a two-flop synchronizer
+   * - adc_strobe
+     - in
+     - 1
+     - one-cycle strobe for adc_sample, nominally every 16 cycles
+   * - adc_sample
+     - in
+     - 12
+     - ADC sample, two's complement, full scale [-1, 1) (S12F11)
+   * - tx_strobe
+     - in
+     - 1
+     - one-cycle strobe for tx_symbol, nominally every 32 cycles
+   * - tx_symbol
+     - in
+     - 3
+     - local transmit symbol index d (level 2d - 7), for the echo path
+   * - psel, penable, pwrite
+     - in
+     - 1
+     - APB4 control
+   * - paddr
+     - in
+     - 12
+     - APB4 byte address, bits [1:0] ignored
+   * - pwdata
+     - in
+     - 32
+     - APB4 write data
+   * - pstrb
+     - in
+     - 4
+     - APB4 write strobes, must be 4'b1111 on a write
+   * - pprot
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - prdata
+     - out
+     - 32
+     - APB4 read data, zero when not reading
+   * - pready
+     - out
+     - 1
+     - high except while the block is in reset (zero wait states)
+   * - pslverr
+     - out
+     - 1
+     - error response, valid in the access phase
+   * - dec_strobe
+     - out
+     - 1
+     - one-cycle strobe, one per emitted symbol
+   * - dec_symbol
+     - out
+     - 3
+     - decided symbol index d
+   * - dec_soft
+     - out
+     - 12
+     - soft value z, S12F8, in level units
+   * - dec_error
+     - out
+     - 12
+     - error e = z - L(reference), S12F8
+   * - lock
+     - out
+     - 1
+     - receiver locked
+   * - alarm
+     - out
+     - 1
+     - OR of the unmasked sticky alarm causes
+
+dec_symbol, dec_soft and dec_error are valid in the dec_strobe cycle and hold
+their value until the next dec_strobe. lock and alarm are registered levels.
+
+Numbers and levels
+------------------
+
+A format SwFf is a w-bit two's-complement word with f fraction bits, and UwFf
+the unsigned equivalent. A symbol index d = 0..7 stands for the level
+L(d) = 2d - 7 for decisions and transmit symbols alike. Inside the equalizer,
+signals are in level units (LU), where the PAM-8 levels are -7, -5, ..., 7.
+
+We use these rounding and saturation operators throughout:
+
+* ``floor(x / 2^n)`` is an arithmetic shift right by n.
+* ``rnd(x, n) = floor((x + 2^(n-1)) / 2^n)`` rounds half up.
+* ``sat(x, w)`` clamps x to [-2^(w-1), 2^(w-1) - 1]. ``usat(x, w)`` clamps to
+  [0, 2^w - 1].
+
+Every sum is formed exactly, at a width at which it cannot overflow, and
+saturated once where the table below says. Each saturation that changes a
+value increments the counter given, at most once per sample or symbol and
+class, and sets EVENT.SAT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - format
+     - saturated by
+     - counter
+   * - echo residual r
+     - S16F14
+     - residual conversion
+     - CNT_SAT_EC
+   * - AGC gain integrator
+     - U24F16
+     - integrator update
+     - CNT_SAT_LC
+   * - conditioned sample u
+     - S16F10
+     - BLW subtract
+     - CNT_SAT_LC
+   * - BLW estimate w
+     - S24F18
+     - integrator update
+     - CNT_SAT_LC
+   * - interpolant v
+     - S16F10
+     - Farrow output
+     - CNT_SAT_TR
+   * - FFE output y
+     - S24F16
+     - final sum
+     - CNT_SAT_FFE
+   * - feedback sum q, loop value z, error e
+     - S24F16
+     - each conversion
+     - CNT_SAT_DFE
+   * - tail state s
+     - S32F16
+     - state update
+     - CNT_SAT_TAIL
+   * - adaptation accumulators
+     - word formats
+     - update
+     - CNT_SAT_ADAPT
+
+The MSE average and the AGC power detector are averages of bounded values and
+cannot overflow, so they carry no saturation.
+
+Timing and latency
+------------------
+
+Samples and interpolants
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The strobe supervisor places ADC strobes on a 16-cycle grid and transmit
+strobes on a 32-cycle grid (see "Strobe faults"). Every ADC sample that passes
+the supervisor is processed, and every interpolant carries a running number n,
+counted from 0 at the first interpolant after reset or restart. Without timing
+recovery the interpolant n is the conditioned ADC sample n itself. With timing
+recovery it is formed at fraction mu after its basepoint b(n), the ADC sample at
+or before the interpolation instant.
+
+Symbol k ends on interpolant n_k = 2k + 1. FFE tap j of symbol k is
+interpolant n_k - j, for every j, whatever slips occurred. An interpolant with a
+negative number is zero. FFE tap 0 takes the newest interpolant and the cursor
+is tap K (CURSOR register, 0..31).
+
+Latency
+~~~~~~~
+
+The latency of symbol k runs from the ADC strobe of the basepoint of its cursor
+interpolant, b(n_k - K), to its dec_strobe. It is exactly
+
+    t(dec_strobe of k) = t(adc_strobe of b(n_k - K)) + LAT + 16 K,    LAT = 48 cycles,
+
+in every build, for every tap mask, every cursor and every adaptation state.
+Without timing recovery the basepoint of an interpolant is its own sample.
+
+The block emits a dec_strobe for every symbol whose cursor interpolant exists,
+that is for every k with n_k - K >= 0, starting with the first such symbol after
+reset or restart. Earlier symbols are not computed.
+
+The budget of the 48 cycles, counted from the strobe of the newest sample:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+     - unit
+   * - strobe supervisor input register
+     - 1
+     - pk_seq
+   * - echo subtraction (estimate precomputed) or its bypass register
+     - 1
+     - pk_ec
+   * - AGC multiply, BLW subtract, saturate
+     - 3
+     - pk_lc
+   * - look-ahead of two strobes (32) and Farrow (4), or the matched delay
+     - 36
+     - pk_tr
+   * - tap 0 product and final sum
+     - 4
+     - pk_ffe
+   * - loop add, slicer and output register
+     - 3
+     - pk_dfe
+   * - total
+     - 48
+     -
+
+With timing recovery the newest sample of the usual cubic of interpolant n is
+b(n) + 2, which arrives 32 cycles after the basepoint strobe. The schedule
+allows symbol k to need ADC sample b(n_k - K) + K + 2 at the latest. Taps 1 to
+31 must be ready 16 cycles earlier, when sample b(n_k - K) + K + 1 arrives. So
+an interpolant that is tap t (t = 0 or 1) of symbol k, n = n_k - t, is formed
+with the one-sided cubic on x[m-2 .. m+1] (m = b(n)) whenever
+
+    b(n) - b(n_k - K) > K - t,
+
+and with the usual cubic on x[m-1 .. m+2] otherwise. This happens only when a
++2 basepoint advance lies between the cursor and the interpolant. Zero advances
+only make data early. Early interpolants wait in the FFE buffer, so the
+schedule, and with it the latency, never moves. An interpolant that is tap 1 of
+symbol k is not the newest of any symbol, so each interpolant is tap 0 or tap 1
+of exactly one symbol and the rule gives it exactly one form.
+
+Symbol schedule and bank window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each symbol has two schedule strobes inside the block, anchored to the strobe
+of its cursor basepoint a_k = t(adc_strobe of b(n_k - K)) + 16 K:
+
+.. list-table::
+   :header-rows: 1
+
+   * - strobe
+     - cycle
+     - meaning
+   * - pre
+     - a_k + 25
+     - interpolants n_k - 1 and older are available; the bank window opens
+   * - fin
+     - a_k + 41
+     - interpolant n_k is available
+   * - dec_strobe
+     - a_k + 48
+     - decision, soft value and error at the ports
+
+Without timing recovery pre is the cycle in which interpolant n_k - 1 leaves
+the matched delay and fin the cycle in which n_k does, 16 cycles later.
+
+The bank window of symbol k is the 8 cycles from pre to pre + 7. Every
+coefficient that symbol k uses (FFE, DFE, tail gains and poles) is read from
+the active bank A in its window, and stages after the window carry the values
+they need. The boundary of window k is the clock edge at the end of cycle
+pre + 7. Every change of bank A, of the pending bank P and of the configuration
+that the datapath reads (masks, tail start counts, rmax) takes effect at a
+boundary, so one symbol never sees two banks.
+
+Symbols are 32 cycles apart, or 16 or 48 around a slip. Windows never overlap,
+because the shortest spacing is 16 cycles. A symbol at 16-cycle spacing has
+its pre strobe in the fin cycle of the symbol before it.
+
+Timing recovery guarantees that two slips are at least 64 interpolants apart,
+so two consecutive symbol spacings are never both 16 cycles.
+
+Strobe faults
+~~~~~~~~~~~~~
+
+The first ADC strobe after reset or restart fixes the ADC grid, and the first
+transmit strobe fixes the transmit grid. Afterwards:
+
+* A strobe on a grid point (16 cycles, or 32 for transmit, after the last grid
+  point) is taken.
+* A strobe off the grid is dropped. CNT_ADC_SPACING (CNT_TX_SPACING) counts it
+  and the alarm cause ADC_STROBE (TX_STROBE) is set.
+* A grid point without a strobe is processed as a missing sample of value 0
+  (or a missing transmit symbol of level 0), in its own slot, so the schedule
+  holds. CNT_ADC_MISSING (CNT_TX_MISSING) counts it and the cause ADC_STROBE
+  (TX_STROBE) is set.
+* The ADC watchdog fires when more than 32 cycles pass after a taken strobe
+  without another, that is in cycle t + 33 after a strobe at t, and the
+  transmit watchdog when more than 64 pass. Inserted missing samples do not
+  restart a watchdog. After reset or restart a watchdog counts from the first
+  cycle after restart ends, as if a strobe had been taken in the last restart
+  cycle. The cause ADC_WDOG (TX_WDOG) is set and lock is dropped.
+  The watchdog stays expired until the next taken strobe. The grid is kept, so
+  strobes that come back on the grid are taken again. Strobes off the old grid
+  are dropped until the next restart.
+
+The transmit grid and watchdog exist only in builds with EC_ENABLE = 1. Without
+the echo canceller tx_strobe and tx_symbol are ignored.
+
+Coefficient banks
+-----------------
+
+A bank is 55 words of 24 bits, stored in S24 at the precision below. The
+datapath uses the upper bits of FIR coefficients and gains, and the poles
+exactly as stored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - contents
+     - stored format
+     - datapath value
+   * - 0 to 31
+     - FFE c0 to c31
+     - S24F21
+     - c = floor(word / 2^6), S18F15
+   * - 32 to 47
+     - DFE b1 to b16
+     - S24F21
+     - b = floor(word / 2^6), S18F15
+   * - 48, 49, 50
+     - tail gains g1, g2 (first order), gb (biquad)
+     - S24F23
+     - g = floor(word / 2^6), S18F17
+   * - 51, 52
+     - poles p1, p2
+     - S24F22
+     - as stored
+   * - 53, 54
+     - biquad a1, a2 (z^2 + a1 z + a2)
+     - S24F22
+     - as stored
+
+In builds with BIQUAD_ENABLE = 0, words 50, 53 and 54 read as zero in every
+bank, and writes to them are ignored.
+
+pk_mon holds four banks: active A (the one the datapath reads), pending P (the
+adaptation proposal), candidate C and last good G. pk_regs holds the shadow S,
+the only bank that software reads and writes. All banks are zero after reset.
+
+Bank events
+~~~~~~~~~~~
+
+Several events can meet on one boundary. They are applied in this order, each
+seeing the result of the ones before:
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - event
+     - action at the boundary
+   * - 1
+     - rmax change ready
+     - rmax, 1/rmax and the projected A, P, C and G are applied together
+   * - 2
+     - rollback armed
+     - A and P take G, C is discarded
+   * - 3
+     - commit pending, test done
+     - A and P take S if S passed the region test, else the commit is refused
+   * - 4
+     - capture pending
+     - S takes A
+   * - 5
+     - adaptation proposal
+     - A takes P if P passed or was projected, else P takes A
+   * - 6
+     - snapshot
+     - C takes A as it was before this boundary, or G takes C
+
+Outcomes of requests that meet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - commit and rollback at one boundary
+     - the rollback lands, the commit waits and resolves at the next boundary, tested as usual
+   * - commit and rmax change
+     - cannot meet: CMD.COMMIT gets PSLVERR while an rmax change is pending, and a write of RMAX gets PSLVERR while a commit is pending
+   * - commit and capture
+     - cannot meet: each gets PSLVERR while the other, or a second of its kind, is pending
+   * - capture and rollback at one boundary
+     - S takes A after the rollback, so software sees the restored bank
+   * - capture and rmax change at one boundary
+     - S takes the projected A
+   * - adaptation proposal and any higher event
+     - the proposal is discarded and adaptation continues from the new A
+   * - snapshot and rollback
+     - an armed rollback discards C and stops snapshots until lock returns
+   * - two rollbacks
+     - a rollback armed while another is armed is merged with it
+   * - rmax write while an rmax change is pending
+     - PSLVERR
+   * - any of them and restart
+     - see "Soft restart"
+
+Commit and capture
+~~~~~~~~~~~~~~~~~~
+
+Requests are timed from the access phase of their APB write, cycle t. A write
+of CMD.COMMIT starts the region test of the poles in S, against the rmax in
+force. The commit resolves at the first boundary whose last window cycle is
+t + 8 or later, unless a rollback lands at that boundary, in which case it
+resolves at the next one. If S passed, A and P take S,
+EVENT.COMMIT_DONE is set and any adaptation proposal at that boundary is
+discarded. If S failed, the commit is refused: A and P are untouched,
+EVENT.COMMIT_REFUSED is set and CNT_COMMIT_REFUSED counts it. An APB commit is
+never projected.
+
+A write of CMD.CAPTURE makes S take A at the first boundary whose last window
+cycle is t + 1 or later, after any rollback at that boundary.
+EVENT.CAPTURE_DONE is then set.
+
+From the request to its resolution, STATUS.COMMIT_PEND (STATUS.CAPTURE_PEND) is
+set, and these accesses get PSLVERR and change nothing: a write to S, a second
+CMD.COMMIT, a CMD.CAPTURE, and during a capture also every read of S. Reads of
+S during a commit return S, which is the set under test. The request itself
+counts as pending from its own access phase, so a second request in the next
+access phase is refused. A commit therefore
+lands exactly the set that was tested, and a capture overwrites no write that
+software believes done.
+
+Region test and projection
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let R be rmax in U22F22 (RMAX register) and p1, p2, a1, a2 the stored words
+(S24F22). The region test is exact integer arithmetic on these values, with
+every product kept at full width:
+
+* first-order sections: |p1| <= R and |p2| <= R;
+* biquad (only when BIQUAD_ENABLE = 1): |a2| * 2^22 < R^2 and
+  |a1| * R < R^2 + a2 * 2^22.
+
+A set passes when all conditions hold. The monitor keeps INV = floor(2^44 / R),
+computed without a divide operator when rmax changes. Projection, applied to a
+set that failed:
+
+#. p1 and p2: a value with |p| > R becomes sign(p) * R.
+#. a2: if |a2| * 2^22 >= R^2, a2 becomes sign(a2) * (ceil(R^2 / 2^22) - 1).
+#. a1: if |a1| * R >= R^2 + a2 * 2^22 (with a2 already projected), |a1| becomes
+   R + floor(a2 * INV / 2^22) - 2, keeping the sign of a1.
+#. The projected set is tested again. It passes or fails as a whole.
+
+rmax must lie in [0.5, 1 - 2^-12], that is 0x200000 to 0x3FFC00. A write
+outside it gets PSLVERR.
+
+rmax change
+~~~~~~~~~~~
+
+A write of RMAX sets STATUS.RMAX_PEND. The monitor computes INV for the new
+value, then projects and retests copies of A, P, C and G under it (G and C only
+when they hold a bank). A copy that still fails gets zero poles (p1 = p2 = a1 =
+a2 = 0), which always pass. At the first boundary after all of this is done,
+the new rmax, INV and the four copies are applied together and
+EVENT.RMAX_DONE is set. Until then the old rmax and banks are in force. The
+whole change takes at most 64 cycles before its boundary.
+
+Snapshots
+~~~~~~~~~
+
+Snapshots run only while CTRL.SNAP_EN is set, the sequencer is in DATA,
+snapshots are not stopped and no rollback is armed. Let M be the MSE after the
+latest decision and T = THR_SNAP.
+
+* When C is empty and M < T at a boundary, C takes A as it was before that
+  boundary and a count starts at 0.
+* After every later decision, if M < T the count increments, else C is
+  discarded.
+* When the count reaches max(SNAP_COUNT, 4 * 2^m), with m = MSE_CFG.SHIFT, G
+  takes C at the next boundary, the MSE then in force is saved with it (register
+  GOOD_MSE), STATUS.SNAP_VALID is set and C is emptied.
+
+Rollback
+~~~~~~~~
+
+A rollback can be requested by CMD.ROLLBACK, by the MSE cause, by a rejected
+adaptation proposal in reject mode and by tail-state saturation past the
+programmed count. It is armed only when STATUS.SNAP_VALID is set. Without a
+valid snapshot, CMD.ROLLBACK gets PSLVERR, the MSE cause is ignored, a rejected
+proposal only returns P to A, and tail saturation only clears its section.
+
+An armed rollback lands at the first boundary whose last window cycle is at
+least one cycle after the request (priority 2). A request by the MSE cause is
+made in the cycle after the dec_strobe of the decision that crossed. At that boundary A
+and P take G, C is discarded, snapshots stop until lock returns,
+EVENT.ROLLBACK_DONE and the alarm cause ROLLBACK are set, and CNT_ROLLBACK
+counts it. The sequencer then reloads the MSE with GOOD_MSE, drops lock, clears
+the MSE qualifier (STATUS.ARMED) and starts the hold (see "Lock"). The
+adaptation engine clears its sensitivities. Tail states are kept, because they
+are sums of past decisions and stay valid under the restored poles. Only a
+section whose own saturation armed the rollback is cleared. A rollback lands
+within 2 symbols of its request, inside the 4 the requirements allow.
+
+The MSE cause requests a rollback when STATUS.ARMED is set, the hold is over
+and the MSE crosses THR_ROLLBACK upward (previous M <= THR_ROLLBACK, new M >
+THR_ROLLBACK). STATUS.ARMED is set when lock asserts and cleared by a rollback,
+a restart or a reset, so a lock that drops on its own hysteresis does not
+disable the rollback.
+
+Datapath
+--------
+
+The formulas below define the bit-exact behaviour. Each unit works once per
+sample or once per symbol.
+
+Echo canceller
+~~~~~~~~~~~~~~
+
+Without the echo canceller (EC_ENABLE = 0) the residual is r = x * 8, the ADC
+sample moved to S16F14, one register later.
+
+With it, the canceller holds 192 coefficients h[phase][j], S16F15, 96 per T/2
+phase (phase 0 for even ADC sample numbers, counted like interpolants). Let
+t(i) be the transmit level of transmit symbol i (0 for a missing one) and i_m
+the newest transmit symbol taken at least 2 cycles before the strobe of ADC
+sample m. The estimate and residual of sample m are
+
+    echo_m = sum_{j=0..95} h[m mod 2][j] * t(i_m - j)              (S23F15, exact)
+    r_m    = sat(x_m * 8 - floor(echo_m / 2), 16)                 (S16F14)
+
+The products are shift-and-add, because |t| <= 7. The update after every
+sample, unless frozen, is sign-error LMS with its own gear:
+
+    h[m mod 2][j] = sat(h[m mod 2][j] + sgn(r_m) * sgn(t(i_m - j)) * 2^(15 - s_ec), 16)
+
+where sgn(0) = 0 and s_ec is the EC gear shift in force. The update of sample
+m is in place before the estimate of sample m + 2 is formed. APB writes of EC
+coefficients land at the next transmit strobe.
+
+Line conditioner
+~~~~~~~~~~~~~~~~
+
+For every sample, with G the gain (U16F8, the upper 16 bits of the integrator
+A_agc, U24F16) and w the BLW estimate (S24F18):
+
+    a = rnd(r * G, 12)                    (S16F10 before saturation)
+    u = sat(a - rnd(w, 8), 16)            (S16F10)
+
+The power detector P_agc (U24F18) and the gain integrator then update with u,
+so the gain of sample m + 1 includes the update of sample m:
+
+    P_agc = P_agc + floor(((|u| * 2^8) - P_agc) / 2^6)
+    A_agc = usat(A_agc + floor((AGC_TARGET * 2^8 - P_agc) / 2^s), 24)
+
+where the new P_agc is used and s is the AGC gear shift: AGC_GEAR.SH0 for the
+first AGC_GEAR.LEN0 * 16 samples after the sequencer enters AGC, AGC_GEAR.SH1
+after. The gain is frozen (A_agc unchanged, P_agc still updated) in IDLE and
+FAIL, in DATA unless CTRL.AGC_TRACK is set, and always while CTRL.AGC_FREEZE is
+set. A write of AGC_GAIN sets A_agc = value * 2^8 and is used from the next
+sample that enters the multiplier.
+
+The BLW estimate is updated once per symbol, with the loop error e_k of the
+decision (S24F16), when CTRL.BLW_EN is set:
+
+    w = sat(w + floor(e_k * 4 / 2^BLW_CFG.MU) - (L ? floor(w / 2^L) : 0), 24)
+
+with L = BLW_CFG.LEAK (0 means no leak). A sample whose strobe is in the
+dec_strobe cycle of symbol k, or later, uses the estimate updated by symbol k.
+Samples with earlier strobes use the earlier estimate.
+
+Timing recovery
+~~~~~~~~~~~~~~~
+
+Without timing recovery (TR_ENABLE = 0) the interpolant n is u of ADC sample n,
+36 cycles later, and the block never slips.
+
+With it, the interpolator forms v(n) = sat(sum_{i} f_i(mu) x[b(n) + i], 16)
+with the cubic Lagrange Farrow structure on x[m-1 .. m+2], or on x[m-2 .. m+1]
+under the one-sided rule of "Latency". The Mueller-Muller detector uses the
+loop value z and level L(d) of consecutive symbols,
+tau_k = z_k L(d_{k-1}) - z_{k-1} L(d_k). A PI loop (proportional shift
+TR_CFG.KP, integral shift TR_CFG.KI, integrator saturated to +/-400 ppm) steers
+an NCO whose phase is modular, and the NCO wrap sets the basepoint advance of
+0, 1 or 2 samples per interpolant. The NCO step limit keeps slips at least 64
+interpolants apart. Each slip is counted in CNT_SLIP. The fine fixed-point
+definition of the interpolator and loop is given with the unit.
+
+FFE
+~~~
+
+With v_n the interpolant n (S16F10, zero for n < 0), c_j the datapath
+coefficient of tap j and M the FFE_MASK register (bit j enables tap j):
+
+    P_j = floor(v_{n_k - j} * c_j / 2^9)          (S25F16, zero if M[j] = 0)
+    y_k = sat(sum_{j=0..31} P_j, 24)              (S24F16)
+
+The FFE uses four multipliers. Taps 1 to 31 are summed in the bank window, and
+only tap 0 and the final sum follow fin.
+
+DFE and slicer
+~~~~~~~~~~~~~~
+
+Let D(i) be the feedback level of symbol i (0 for a symbol that was not
+computed), b_j the datapath DFE coefficients, N the DFE_MASK register (bit j - 1
+enables tap j) and T_k the tail sum below.
+
+    q_k = sat(sum_{j=2..16, N[j-1]} 2 * b_j * D(k - j) + T_k, 24)
+    z_k = sat(y_k - q_k - 2 * b_1 * D(k - 1), 24)          (b_1 term only if N[0])
+
+The PAM-8 decision is d8 = min(7, max(0, floor((z_k + 8 * 2^16) / 2^17))). The
+two-level decision is d2 = 6 if z_k >= 0, else 1. With the reference mode of
+symbol k (see "Sequencer"):
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - dec_symbol
+     - feedback level D(k)
+     - reference r_k
+   * - BLIND
+     - d2
+     - L(d2)
+     - L(d2)
+   * - TRAIN
+     - d2
+     - L(PRBS symbol)
+     - L(PRBS symbol)
+   * - DATA
+     - d8
+     - L(d8)
+     - L(d8)
+
+    e_k      = sat(z_k - r_k * 2^16, 24)                   (S24F16)
+    dec_soft = sat(rnd(z_k, 8), 12)
+    dec_error = sat(rnd(e_k, 8), 12)
+
+The 12-bit port values clamp without counting. The mode of symbol k is the one
+the sequencer has set after processing symbol k - 1.
+
+Tail sections
+~~~~~~~~~~~~~
+
+Each section has a start count N in 1..16 (TAIL_CFG) and an enable. Once per
+symbol, with X = D(k - N - 1):
+
+    first order: s[k] = sat(rnd(p * s[k-1], 22) + X * 2^16, 32)
+    biquad:      s[k] = sat(rnd(-a1 * s[k-1] - a2 * s[k-2], 22) + X * 2^16, 32)
+    output:      o[k] = rnd(g * s[k], 17)                  (F16)
+    T_k = sum of o[k] over enabled sections (exact)
+
+A disabled section has state 0 and output 0. Poles and gains are those of
+symbol k's window. Restart and reset clear the states. A state that saturates
+in TAIL_CFG.SAT_LIMIT consecutive symbols requests a rollback for its section.
+
+Adaptation
+~~~~~~~~~~
+
+The update from symbol k is computed from e_k, the FFE window of symbol k and
+the feedback levels of symbol k, added to A as it stands after boundary k + 1,
+and proposed to the monitor as P at boundary k + 2. All steps are powers of two
+taken from gear tables, switched after GEAR_LEN symbols per gear. An error with
+|e_k| above FREEZE.THR freezes every update for that symbol and the following
+FREEZE.HOLD symbols. To stop the T/2 FFE from drifting in phase against the
+timing loop, the cursor tap c_K is held: it is never updated while timing
+recovery is built in and running, so the loop, not the FFE, sets the phase. The
+exact update formulas (LMS of FFE, DFE and gains, pole LMS through the
+sensitivity recursions ds/dp[k] = s[k-1] + p ds/dp[k-1] and the biquad pair)
+are given with the unit.
+
+Sequencer
+---------
+
+States
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - code
+     - mode
+     - leaves when
+   * - IDLE
+     - 0
+     - BLIND
+     - restart is released (to AGC)
+   * - AGC
+     - 1
+     - BLIND
+     - AGC_LEN symbols have been decided (to BLIND)
+   * - BLIND
+     - 2
+     - BLIND
+     - at least 4 * 2^m symbols in BLIND and M < THR_BLIND (to SYNC)
+   * - SYNC
+     - 3
+     - BLIND
+     - the PRBS generator has been seeded and verified (to TRAIN)
+   * - TRAIN
+     - 4
+     - TRAIN
+     - at least TRAIN_CFG.MIN symbols in TRAIN and M < THR_HANDOVER (to DATA)
+   * - DATA
+     - 5
+     - DATA
+     - never, except by restart
+   * - FAIL
+     - 6
+     - BLIND
+     - restart
+
+Transitions are evaluated once per decision, on the MSE that includes that
+decision's error, and the new state and mode apply from the next symbol. The
+symbol counts count decisions in the state.
+
+PRBS synchronization
+~~~~~~~~~~~~~~~~~~~~
+
+The training sequence is b[i] = b[i-14] xor b[i-15] (x^15 + x^14 + 1), sent as
+d = 6 for a one and d = 1 for a zero. In SYNC the sequencer shifts the bits of
+15 consecutive decisions (1 for d2 = 6) into its generator. It then predicts
+every following bit and compares it with the decision. TRAIN_CFG.VERIFY correct
+predictions in a row finish the synchronization. A wrong prediction restarts
+the seeding with the next decision. In TRAIN the reference symbol of each
+symbol is the next bit of the generator, which advances once per decision.
+
+Budgets and alarm
+~~~~~~~~~~~~~~~~~
+
+Each state from AGC to DATA has a budget in ticks of 32 clock cycles, counted
+by a prescaler that is cleared on state entry, so a budget runs out even when
+no strobe arrives. In DATA the budget counts only until the first lock. A
+budget of zero disables that state's budget. When a budget runs out the alarm
+cause SEQ_TIMEOUT is set and the sequencer goes to FAIL. With CTRL.AUTO_RESTART
+set it instead performs an internal restart (as "Soft restart", for one cycle)
+and starts again in AGC.
+
+MSE and SNR
+~~~~~~~~~~~
+
+The estimator is a leaky average of the squared port error. With
+e = dec_error (S12F8) and m = MSE_CFG.SHIFT (4 to 8):
+
+    M = M + floor((e^2 - M) / 2^m)          (U24F16, e^2 in F16)
+
+M starts at 2^22 - 1 after reset and restart, and is updated after every
+decision in every state but IDLE. MSE reads M.
+
+SNR (S16F8, dB) is derived from M with a leading-one position and a table. If
+M = 0 it is 32767. Else let l be the position of the leading one of M and f the
+four bits below it (zero-filled below bit 0):
+
+    L8  = (l - 16) * 256 + LOG2F[f]
+    SNR = 3385 - floor(L8 * 771 / 256)
+
+with LOG2F = 0, 22, 44, 63, 82, 100, 118, 134, 150, 165, 179, 193, 207, 220,
+232, 244 (256 log2(1 + f/16), rounded). 3385 is 256 * 10 log10(21), 21 being
+the mean power of PAM-8, and 771 is 256 * 10 log10(2).
+
+Lock
+~~~~
+
+Lock is asserted only in DATA. It asserts when M < THR_LOCK_ON and releases
+when M > THR_LOCK_OFF. An expired watchdog forces it low.
+
+After a rollback, lock is held low and the MSE cause is blocked for 4 * 2^m
+decisions (STATUS.HOLD), so the reloaded GOOD_MSE has been replaced by new
+errors before either can act. If lock has not returned within 2,000 decisions
+after the rollback, the alarm cause RELOCK is set. Rollbacks are counted from
+the last lock, and when the count reaches ROLLBACK_CFG.LIMIT (non-zero) the
+cause ROLLBACK_LIMIT is set.
+
+Alarm
+~~~~~
+
+ALARM_CAUSE holds the sticky causes, cleared by writing ones. The alarm port is
+the OR of ALARM_CAUSE & ALARM_MASK, registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+     - set by
+   * - 0
+     - ADC_STROBE
+     - ADC strobe off the grid or missing
+   * - 1
+     - TX_STROBE
+     - transmit strobe off the grid or missing
+   * - 2
+     - ADC_WDOG
+     - ADC watchdog fired
+   * - 3
+     - TX_WDOG
+     - transmit watchdog fired
+   * - 4
+     - SEQ_TIMEOUT
+     - a sequencer budget ran out
+   * - 5
+     - ROLLBACK
+     - a rollback landed
+   * - 6
+     - ROLLBACK_LIMIT
+     - rollbacks without relock reached the limit
+   * - 7
+     - RELOCK
+     - lock not back within 2,000 decisions after a rollback
+
+Resets
+------
+
+rst_n
+~~~~~
+
+rst_n is asynchronous and active low. Its assertion takes effect at once. Its
+deassertion is synchronized and takes effect on the second rising clock edge
+after rst_n rises. While the block is in reset:
+
+* pready, pslverr, prdata, dec_strobe, dec_symbol, dec_soft, dec_error, lock
+  and alarm are low.
+* No ADC strobe, transmit strobe or APB transfer is taken.
+
+Reset clears every register of the block to its reset value, every bank to
+zero and every counter and cause to zero. CTRL resets with RESTART set, so the
+datapath stays in restart until software clears it. In the first cycle after
+reset ends pready is high and an APB access completes normally. A strobe in
+that cycle is not taken, because the datapath is in restart.
+
+Soft restart
+~~~~~~~~~~~~
+
+CTRL.RESTART holds the datapath and the sequencer in restart while it is set.
+The restart clears the strobe grids and watchdogs, the interpolant numbering,
+every datapath pipeline, the FFE buffer, the DFE history, the tail states, the
+BLW estimate, the AGC power detector, the MSE (to 2^22 - 1), the sequencer
+(to IDLE), the PRBS generator, lock, the hold, STATUS.ARMED, the relock and
+rollback counts, C and STATUS.SNAP_VALID, and any armed rollback.
+
+It keeps every register of the map, the AGC gain, the banks A, P, S and G (G
+invalid), the counters and the alarm causes.
+
+While restart lasts, no ADC or transmit strobe is taken, dec_strobe and lock
+are low and the APB works as usual. There are no symbols and so no boundaries.
+Bank events therefore complete as soon as their own work is done: a commit
+resolves at the clock edge that ends cycle t + 8 and a capture at the edge that
+ends cycle t + 1 (t being the access phase of the request), and an rmax change
+once its projections are done. A request pending when restart begins resolves
+by the same rule, counted from its own access phase. Writes of CURSOR are
+allowed only while restart is set, and they apply at once.
+
+In the first cycle after restart ends, an ADC strobe is taken and fixes the
+grid, and the sequencer is in AGC.
+
+Registers
+---------
+
+The APB slave answers with zero wait states. An access completes in its access
+phase (psel and penable high). PSLVERR is given, with no state change, for:
+
+* an address that is not mapped (including the echo coefficient window when
+  EC_ENABLE = 0);
+* a write with pstrb other than 4'b1111;
+* a write to a read-only register;
+* the cases under "Commit and capture", "rmax change" and "Rollback";
+* a write of CURSOR while restart is not set;
+* a write of MSE_CFG.SHIFT outside 4 to 8, and a write of RMAX outside its range;
+* a write of CMD with other than exactly one bit set.
+
+Reads of write-only bits return zero. Fields not listed read as zero and
+ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - BUILD
+     - RO
+     - build
+     - [7:0] version 1, [8] EC_ENABLE, [9] TR_ENABLE, [10] BIQUAD_ENABLE, [23:16] LAT
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x91
+     - [0] RESTART, [1] AUTO_RESTART, [2] AGC_TRACK, [3] AGC_FREEZE, [4] BLW_EN, [5] REJECT_MODE, [6] ADAPT_EN, [7] SNAP_EN
+   * - 0x008
+     - CMD
+     - WO
+     - 0
+     - [0] COMMIT, [1] CAPTURE, [2] ROLLBACK
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x400
+     - [0] LOCK, [1] ALARM, [4:2] SEQ_STATE, [5] COMMIT_PEND, [6] CAPTURE_PEND, [7] ROLLBACK_PEND, [8] SNAP_VALID, [9] RMAX_PEND, [10] RESTART, [11] HOLD, [12] ARMED
+   * - 0x010
+     - EVENT
+     - RW1C
+     - 0
+     - [0] COMMIT_DONE, [1] COMMIT_REFUSED, [2] CAPTURE_DONE, [3] ROLLBACK_DONE, [4] RMAX_DONE, [5] SAT
+   * - 0x014
+     - ALARM_CAUSE
+     - RW1C
+     - 0
+     - [7:0] causes
+   * - 0x018
+     - ALARM_MASK
+     - RW
+     - 0xFF
+     - [7:0] 1 enables the cause
+   * - 0x01C
+     - CURSOR
+     - RW
+     - 0
+     - [4:0] K, writable only in restart
+   * - 0x020
+     - FFE_MASK
+     - RW
+     - 0xFFFFFFFF
+     - bit j enables FFE tap j
+   * - 0x024
+     - DFE_MASK
+     - RW
+     - 0xFFFF
+     - bit j enables DFE tap j + 1
+   * - 0x028
+     - TAIL_CFG
+     - RW
+     - 0
+     - [3:0] N1 - 1, [7:4] N2 - 1, [11:8] NB - 1, [16] T1_EN, [17] T2_EN, [18] TB_EN, [31:24] SAT_LIMIT
+   * - 0x02C
+     - RMAX
+     - RW
+     - 0x3FFC00
+     - [21:0] rmax, U22F22
+   * - 0x030
+     - AGC_TARGET
+     - RW
+     - 0x800
+     - [15:0] target of mean abs(u), U16F10
+   * - 0x034
+     - AGC_GEAR
+     - RW
+     - 0x0040_01C8
+     - [4:0] SH0, [9:5] SH1, [31:16] LEN0 (units of 16 samples)
+   * - 0x038
+     - AGC_GAIN
+     - RW
+     - 0x100
+     - [15:0] gain U16F8, reads the gain in use
+   * - 0x03C
+     - BLW_CFG
+     - RW
+     - 0x0C0A
+     - [4:0] MU, [12:8] LEAK
+   * - 0x040
+     - BLW_EST
+     - RO
+     - 0
+     - [23:0] w
+   * - 0x044
+     - MSE_CFG
+     - RW
+     - 6
+     - [3:0] SHIFT m, 4 to 8
+   * - 0x048
+     - THR_BLIND
+     - RW
+     - 0x40000
+     - [23:0] U24F16
+   * - 0x04C
+     - THR_HANDOVER
+     - RW
+     - 0x04000
+     - [23:0] U24F16
+   * - 0x050
+     - THR_LOCK_ON
+     - RW
+     - 0x02000
+     - [23:0] U24F16
+   * - 0x054
+     - THR_LOCK_OFF
+     - RW
+     - 0x04000
+     - [23:0] U24F16
+   * - 0x058
+     - THR_ROLLBACK
+     - RW
+     - 0x08000
+     - [23:0] U24F16
+   * - 0x05C
+     - THR_SNAP
+     - RW
+     - 0x02000
+     - [23:0] U24F16
+   * - 0x060
+     - SNAP_COUNT
+     - RW
+     - 0x400
+     - [15:0] decisions
+   * - 0x064
+     - ROLLBACK_CFG
+     - RW
+     - 4
+     - [7:0] LIMIT, rollbacks without relock before the alarm (0 disables)
+   * - 0x068
+     - AGC_LEN
+     - RW
+     - 0x400
+     - [19:0] decisions in AGC
+   * - 0x06C
+     - TRAIN_CFG
+     - RW
+     - 0x0040_0400
+     - [15:0] MIN decisions in TRAIN, [23:16] VERIFY
+   * - 0x070
+     - BUDGET_AGC
+     - RW
+     - 0x2000
+     - [23:0] ticks of 32 cycles
+   * - 0x074
+     - BUDGET_BLIND
+     - RW
+     - 0x10000
+     - [23:0] ticks
+   * - 0x078
+     - BUDGET_SYNC
+     - RW
+     - 0x4000
+     - [23:0] ticks
+   * - 0x07C
+     - BUDGET_TRAIN
+     - RW
+     - 0x40000
+     - [23:0] ticks
+   * - 0x080
+     - BUDGET_DATA
+     - RW
+     - 0x10000
+     - [23:0] ticks
+   * - 0x0A0
+     - ADAPT_CFG
+     - RW
+     - 0
+     - adaptation enables, given with the unit
+   * - 0x0A4 to 0x0B0
+     - GEAR_FFE, GEAR_DFE, GEAR_GAIN, GEAR_POLE
+     - RW
+     - 0
+     - four 5-bit step shifts each, [4:0] gear 0 to [19:15] gear 3
+   * - 0x0B4
+     - GEAR_LEN
+     - RW
+     - 0
+     - [9:0], [19:10], [29:20] gear lengths in units of 64 decisions
+   * - 0x0B8
+     - FREEZE
+     - RW
+     - 0
+     - [11:0] THR (S12F8 magnitude), [27:16] HOLD decisions
+   * - 0x0BC
+     - EC_CFG
+     - RW
+     - 0
+     - echo canceller gear and freeze, given with the unit
+   * - 0x0C0
+     - TR_CFG
+     - RW
+     - 0
+     - timing loop gains, given with the unit
+   * - 0x0C4
+     - TR_STATUS
+     - RO
+     - 0
+     - timing loop integrator, given with the unit
+   * - 0x100
+     - MSE
+     - RO
+     - 0x3FFFFF
+     - [23:0] M
+   * - 0x104
+     - SNR
+     - RO
+     - 0
+     - [15:0] S16F8 dB
+   * - 0x108
+     - GOOD_MSE
+     - RO
+     - 0x3FFFFF
+     - [23:0] MSE saved with G
+   * - 0x140 to 0x17C
+     - CNT_*
+     - RO, write clears
+     - 0
+     - 16 counters of 16 bits, saturating at 0xFFFF
+   * - 0x200 to 0x2D8
+     - SHADOW
+     - RW
+     - 0
+     - bank word i at 0x200 + 4 i, [23:0], read sign-extended to 32 bits
+   * - 0x400 to 0x6FC
+     - EC_COEF
+     - RW
+     - 0
+     - echo coefficient h[p][j] at 0x400 + 4 (96 p + j), [15:0], EC_ENABLE = 1 only
+
+Counters, in order from 0x140: ADC_SPACING, ADC_MISSING, TX_SPACING,
+TX_MISSING, SAT_LC, SAT_FFE, SAT_DFE, SAT_TAIL, SAT_EC, SAT_TR, SAT_ADAPT,
+COMMIT_REFUSED, ROLLBACK, PROJECT, REJECT, SLIP. A write of any value to a
+counter clears it. A counter that counts in the same cycle as it is cleared
+reads 1 afterwards.
+
+The STATUS reset value shows restart active. Writes to an RW1C register clear
+the bits written as one. A cause or event that is set in the same cycle as it is
+cleared stays set.
+
+Accesses that meet
+~~~~~~~~~~~~~~~~~~
+
+* A write of FFE_MASK, DFE_MASK or TAIL_CFG is applied to the datapath at the
+  next boundary, or at once during restart. A read returns the written value at
+  once. Every other configuration register takes effect in the cycle after its
+  write.
+* A write of AGC_GAIN outside restart races the gain integrator. The written
+  value wins in the cycle of the write, and the integrator continues from it.
+* A write of ALARM_CAUSE or EVENT in the cycle a bit is set leaves that bit set.
+* CTRL.RESTART written to 1 while a commit or capture is pending completes it at
+  once under the restart rules.

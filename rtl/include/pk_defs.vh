@@ -1,0 +1,109 @@
+// Shared widths, formats and constants of the equalizer.
+// A format "S<w>F<f>" is a <w>-bit two's-complement word with <f> fraction bits.
+
+// CLOCK AND EVENT SCHEDULE
+localparam integer PK_ADC_PERIOD = 16;  // cycles between ADC strobes
+localparam integer PK_TX_PERIOD = 32;  // cycles between transmit strobes
+localparam integer PK_SYM_PERIOD = 32;  // nominal cycles between symbols
+localparam integer PK_LAT = 48;  // decision strobe minus cursor strobe minus 16*K
+localparam integer PK_ADC_WDOG = 32;  // cycles without an ADC strobe
+localparam integer PK_TX_WDOG = 64;  // cycles without a transmit strobe
+localparam integer PK_PRESCALE = 32;  // budget tick divider
+
+// Pipeline split of the latency, cycles from the newest sample strobe
+localparam integer PK_T_IN = 1;  // strobe supervisor input register
+localparam integer PK_T_EC = 1;  // echo subtract
+localparam integer PK_T_LC = 3;  // AGC multiply, BLW subtract, saturate
+localparam integer PK_T_TR = 36;  // look-ahead of two strobes plus Farrow
+localparam integer PK_T_FFE = 3;  // tap 0 product and final sum
+localparam integer PK_T_DFE = 3;  // loop add, slicer, output register
+localparam integer PK_T_PRE = 16;  // symbol pre strobe ahead of the fin strobe
+localparam integer PK_WIN_LEN = 8;  // bank window cycles from the pre strobe
+
+// DATA WORDS
+localparam integer PK_ADC_W = 12;  // S12F11
+localparam integer PK_ADC_F = 11;
+localparam integer PK_SYM_W = 3;  // symbol index d, level 2d-7
+localparam integer PK_LEV_W = 4;  // signed level -7..7, 0 for no symbol
+localparam integer PK_RES_W = 16;  // echo residual S16F14
+localparam integer PK_RES_F = 14;
+localparam integer PK_SMP_W = 16;  // conditioned sample and interpolant S16F10
+localparam integer PK_SMP_F = 10;
+localparam integer PK_NUM_W = 8;  // interpolant running number, modulo 256
+localparam integer PK_LOOP_W = 24;  // FFE output, loop values, error S24F16
+localparam integer PK_LOOP_F = 16;
+localparam integer PK_SOFT_W = 12;  // soft value and error ports S12F8
+localparam integer PK_SOFT_F = 8;
+
+// COEFFICIENTS
+localparam integer PK_WORD_W = 24;  // one bank word as stored
+localparam integer PK_FFE_TAPS = 32;
+localparam integer PK_DFE_TAPS = 16;
+localparam integer PK_TAILS = 3;  // two first-order sections and the biquad
+localparam integer PK_FFE_CW = 18;  // datapath FFE coefficient S18F15
+localparam integer PK_FFE_CF = 15;
+localparam integer PK_FFE_WF = 21;  // stored FFE word S24F21
+localparam integer PK_DFE_CW = 18;  // datapath DFE coefficient S18F15
+localparam integer PK_DFE_CF = 15;
+localparam integer PK_DFE_WF = 21;  // stored DFE word S24F21
+localparam integer PK_GAIN_CW = 18;  // datapath tail gain S18F17
+localparam integer PK_GAIN_CF = 17;
+localparam integer PK_GAIN_WF = 23;  // stored gain word S24F23
+localparam integer PK_POLE_W = 24;  // pole word S24F22, stored as used
+localparam integer PK_POLE_F = 22;
+localparam integer PK_STATE_W = 32;  // tail state S32F16
+localparam integer PK_STATE_F = 16;
+localparam integer PK_EC_TAPS = 96;  // per T/2 phase
+localparam integer PK_EC_CW = 16;  // echo coefficient S16F15
+localparam integer PK_EC_CF = 15;
+
+// FFE product: (v * c) >>> PK_FFE_PSH gives S25F16, the sum of 32 is exact
+localparam integer PK_FFE_PSH = PK_SMP_F + PK_FFE_CF - PK_LOOP_F;
+localparam integer PK_FFE_SUM_W = 30;
+
+// BANK LAYOUT, word index inside a bank
+localparam integer PK_BANK_WORDS = 55;
+localparam integer PK_BANK_W = PK_BANK_WORDS * PK_WORD_W;
+localparam integer PK_BK_FFE = 0;  // c0..c31
+localparam integer PK_BK_DFE = 32;  // b1..b16
+localparam integer PK_BK_GAIN = 48;  // g1, g2, gb
+localparam integer PK_BK_P1 = 51;
+localparam integer PK_BK_P2 = 52;
+localparam integer PK_BK_A1 = 53;
+localparam integer PK_BK_A2 = 54;
+
+// LINE CONDITIONER
+localparam integer PK_AGC_GW = 16;  // gain U16F8 seen by the multiplier
+localparam integer PK_AGC_GF = 8;
+localparam integer PK_AGC_ACC_W = 24;  // gain integrator U24F16
+localparam integer PK_AGC_PWR_W = 24;  // mean |u| U24F18
+localparam integer PK_AGC_PWR_SH = 6;  // power detector leak shift
+localparam integer PK_BLW_W = 24;  // baseline estimate S24F18
+localparam integer PK_BLW_F = 18;
+
+// MSE AND SNR
+localparam integer PK_MSE_W = 24;  // leaky mean of e^2, U24F16
+localparam integer PK_MSE_F = 16;
+localparam integer PK_SNR_W = 16;  // SNR in dB, S16F8
+localparam integer PK_RELOCK_SYMS = 2000;
+
+// TRAINING
+localparam integer PK_PRBS_ORDER = 15;  // x^15 + x^14 + 1
+localparam integer PK_SYM_TRAIN_LO = 1;  // level -5
+localparam integer PK_SYM_TRAIN_HI = 6;  // level +5
+
+// REFERENCE MODES
+localparam integer PK_MODE_W = 2;
+localparam [1:0] PK_MODE_BLIND = 2'd0;  // two-level decisions
+localparam [1:0] PK_MODE_TRAIN = 2'd1;  // PRBS reference
+localparam [1:0] PK_MODE_DATA = 2'd2;  // PAM-8 decisions
+
+// SEQUENCER STATES
+localparam integer PK_SEQ_W = 3;
+localparam [2:0] PK_SEQ_IDLE = 3'd0;
+localparam [2:0] PK_SEQ_AGC = 3'd1;
+localparam [2:0] PK_SEQ_BLIND = 3'd2;
+localparam [2:0] PK_SEQ_SYNC = 3'd3;
+localparam [2:0] PK_SEQ_TRAIN = 3'd4;
+localparam [2:0] PK_SEQ_DATA = 3'd5;
+localparam [2:0] PK_SEQ_FAIL = 3'd6;

@@ -1,0 +1,180 @@
+// Register offsets and fields of the APB slave.
+
+localparam integer PK_APB_AW = 12;
+
+// CONTROL AND STATUS
+localparam [11:0] PK_REG_BUILD = 12'h000;
+localparam [11:0] PK_REG_CTRL = 12'h004;
+localparam [11:0] PK_REG_CMD = 12'h008;
+localparam [11:0] PK_REG_STATUS = 12'h00C;
+localparam [11:0] PK_REG_EVENT = 12'h010;
+localparam [11:0] PK_REG_ALARM_CAUSE = 12'h014;
+localparam [11:0] PK_REG_ALARM_MASK = 12'h018;
+
+// DATAPATH CONFIGURATION
+localparam [11:0] PK_REG_CURSOR = 12'h01C;
+localparam [11:0] PK_REG_FFE_MASK = 12'h020;
+localparam [11:0] PK_REG_DFE_MASK = 12'h024;
+localparam [11:0] PK_REG_TAIL_CFG = 12'h028;
+localparam [11:0] PK_REG_RMAX = 12'h02C;
+localparam [11:0] PK_REG_AGC_TARGET = 12'h030;
+localparam [11:0] PK_REG_AGC_GEAR = 12'h034;
+localparam [11:0] PK_REG_AGC_GAIN = 12'h038;
+localparam [11:0] PK_REG_BLW_CFG = 12'h03C;
+localparam [11:0] PK_REG_BLW_EST = 12'h040;
+
+// SEQUENCER AND MONITOR CONFIGURATION
+localparam [11:0] PK_REG_MSE_CFG = 12'h044;
+localparam [11:0] PK_REG_THR_BLIND = 12'h048;
+localparam [11:0] PK_REG_THR_HANDOVER = 12'h04C;
+localparam [11:0] PK_REG_THR_LOCK_ON = 12'h050;
+localparam [11:0] PK_REG_THR_LOCK_OFF = 12'h054;
+localparam [11:0] PK_REG_THR_ROLLBACK = 12'h058;
+localparam [11:0] PK_REG_THR_SNAP = 12'h05C;
+localparam [11:0] PK_REG_SNAP_COUNT = 12'h060;
+localparam [11:0] PK_REG_ROLLBACK_CFG = 12'h064;
+localparam [11:0] PK_REG_AGC_LEN = 12'h068;
+localparam [11:0] PK_REG_TRAIN_CFG = 12'h06C;
+localparam [11:0] PK_REG_BUDGET_AGC = 12'h070;
+localparam [11:0] PK_REG_BUDGET_BLIND = 12'h074;
+localparam [11:0] PK_REG_BUDGET_SYNC = 12'h078;
+localparam [11:0] PK_REG_BUDGET_TRAIN = 12'h07C;
+localparam [11:0] PK_REG_BUDGET_DATA = 12'h080;
+
+// ADAPTATION, ECHO AND TIMING CONFIGURATION
+localparam [11:0] PK_REG_ADAPT_CFG = 12'h0A0;
+localparam [11:0] PK_REG_GEAR_FFE = 12'h0A4;
+localparam [11:0] PK_REG_GEAR_DFE = 12'h0A8;
+localparam [11:0] PK_REG_GEAR_GAIN = 12'h0AC;
+localparam [11:0] PK_REG_GEAR_POLE = 12'h0B0;
+localparam [11:0] PK_REG_GEAR_LEN = 12'h0B4;
+localparam [11:0] PK_REG_FREEZE = 12'h0B8;
+localparam [11:0] PK_REG_EC_CFG = 12'h0BC;
+localparam [11:0] PK_REG_TR_CFG = 12'h0C0;
+localparam [11:0] PK_REG_TR_STATUS = 12'h0C4;
+
+// MEASUREMENTS
+localparam [11:0] PK_REG_MSE = 12'h100;
+localparam [11:0] PK_REG_SNR = 12'h104;
+localparam [11:0] PK_REG_GOOD_MSE = 12'h108;
+
+// EVENT COUNTERS, 16 bits, saturating, a write clears
+localparam [11:0] PK_REG_CNT_BASE = 12'h140;
+localparam integer PK_CNT_NUM = 16;
+localparam integer PK_CNT_W = 16;
+localparam integer PK_CNT_ADC_SPACING = 0;
+localparam integer PK_CNT_ADC_MISSING = 1;
+localparam integer PK_CNT_TX_SPACING = 2;
+localparam integer PK_CNT_TX_MISSING = 3;
+localparam integer PK_CNT_SAT_LC = 4;
+localparam integer PK_CNT_SAT_FFE = 5;
+localparam integer PK_CNT_SAT_DFE = 6;
+localparam integer PK_CNT_SAT_TAIL = 7;
+localparam integer PK_CNT_SAT_EC = 8;
+localparam integer PK_CNT_SAT_TR = 9;
+localparam integer PK_CNT_SAT_ADAPT = 10;
+localparam integer PK_CNT_COMMIT_REFUSED = 11;
+localparam integer PK_CNT_ROLLBACK = 12;
+localparam integer PK_CNT_PROJECT = 13;
+localparam integer PK_CNT_REJECT = 14;
+localparam integer PK_CNT_SLIP = 15;
+
+// COEFFICIENT WINDOWS
+localparam [11:0] PK_REG_SHADOW = 12'h200;  // 55 words
+localparam [11:0] PK_REG_EC_COEF = 12'h400;  // 192 words
+
+// CTRL FIELDS
+localparam integer PK_CTRL_RESTART = 0;
+localparam integer PK_CTRL_AUTO_RESTART = 1;
+localparam integer PK_CTRL_AGC_TRACK = 2;
+localparam integer PK_CTRL_AGC_FREEZE = 3;
+localparam integer PK_CTRL_BLW_EN = 4;
+localparam integer PK_CTRL_REJECT_MODE = 5;
+localparam integer PK_CTRL_ADAPT_EN = 6;
+localparam integer PK_CTRL_SNAP_EN = 7;
+localparam [31:0] PK_CTRL_RESET = 32'h0000_0091;  // restart held, BLW and snapshots on
+localparam [31:0] PK_CTRL_MASK = 32'h0000_00FF;
+
+// CMD FIELDS, exactly one bit per write
+localparam integer PK_CMD_COMMIT = 0;
+localparam integer PK_CMD_CAPTURE = 1;
+localparam integer PK_CMD_ROLLBACK = 2;
+
+// STATUS FIELDS
+localparam integer PK_STAT_LOCK = 0;
+localparam integer PK_STAT_ALARM = 1;
+localparam integer PK_STAT_SEQ_LSB = 2;  // three bits
+localparam integer PK_STAT_COMMIT_PEND = 5;
+localparam integer PK_STAT_CAPTURE_PEND = 6;
+localparam integer PK_STAT_ROLLBACK_PEND = 7;
+localparam integer PK_STAT_SNAP_VALID = 8;
+localparam integer PK_STAT_RMAX_PEND = 9;
+localparam integer PK_STAT_RESTART = 10;
+localparam integer PK_STAT_HOLD = 11;
+localparam integer PK_STAT_ARMED = 12;
+
+// EVENT FIELDS, sticky, write one to clear
+localparam integer PK_EVT_COMMIT_DONE = 0;
+localparam integer PK_EVT_COMMIT_REFUSED = 1;
+localparam integer PK_EVT_CAPTURE_DONE = 2;
+localparam integer PK_EVT_ROLLBACK_DONE = 3;
+localparam integer PK_EVT_RMAX_DONE = 4;
+localparam integer PK_EVT_SAT = 5;
+localparam integer PK_EVT_W = 6;
+
+// ALARM CAUSES, sticky, write one to clear
+localparam integer PK_ALM_ADC_STROBE = 0;
+localparam integer PK_ALM_TX_STROBE = 1;
+localparam integer PK_ALM_ADC_WDOG = 2;
+localparam integer PK_ALM_TX_WDOG = 3;
+localparam integer PK_ALM_SEQ_TIMEOUT = 4;
+localparam integer PK_ALM_ROLLBACK = 5;
+localparam integer PK_ALM_ROLLBACK_LIMIT = 6;
+localparam integer PK_ALM_RELOCK = 7;
+localparam integer PK_ALM_W = 8;
+
+// RESET VALUES OF CONFIGURATION
+localparam [21:0] PK_RMAX_MAX = 22'h3F_FC00;  // 1 - 2^-12 in U22F22
+localparam [15:0] PK_AGC_TARGET_RESET = 16'd2048;  // mean |u| of 2.0
+localparam [15:0] PK_AGC_GAIN_RESET = 16'd256;  // gain 1.0
+
+// BUILD FIELDS
+localparam [7:0] PK_BUILD_VERSION = 8'd1;
+localparam integer PK_BUILD_EC = 8;
+localparam integer PK_BUILD_TR = 9;
+localparam integer PK_BUILD_BIQUAD = 10;
+localparam integer PK_BUILD_LAT_LSB = 16;  // eight bits
+
+// REGISTER RESET VALUES AND WRITABLE BITS
+localparam [31:0] PK_STATUS_RESET = 32'h0000_0400;
+localparam [7:0] PK_ALARM_MASK_RESET = 8'hFF;
+localparam [31:0] PK_FFE_MASK_RESET = 32'hFFFF_FFFF;
+localparam [15:0] PK_DFE_MASK_RESET = 16'hFFFF;
+localparam [31:0] PK_TAIL_CFG_MASK = 32'hFF07_0FFF;
+localparam [21:0] PK_RMAX_MIN = 22'h20_0000;  // 0.5 in U22F22
+localparam [31:0] PK_AGC_GEAR_RESET = 32'h0040_01C8;
+localparam [31:0] PK_AGC_GEAR_MASK = 32'hFFFF_03FF;
+localparam [31:0] PK_BLW_CFG_RESET = 32'h0000_0C0A;
+localparam [31:0] PK_BLW_CFG_MASK = 32'h0000_1F1F;
+localparam [3:0] PK_MSE_SHIFT_RESET = 4'd6;
+localparam [3:0] PK_MSE_SHIFT_MIN = 4'd4;
+localparam [3:0] PK_MSE_SHIFT_MAX = 4'd8;
+localparam [23:0] PK_THR_BLIND_RESET = 24'h04_0000;
+localparam [23:0] PK_THR_HANDOVER_RESET = 24'h00_4000;
+localparam [23:0] PK_THR_LOCK_ON_RESET = 24'h00_2000;
+localparam [23:0] PK_THR_LOCK_OFF_RESET = 24'h00_4000;
+localparam [23:0] PK_THR_ROLLBACK_RESET = 24'h00_8000;
+localparam [23:0] PK_THR_SNAP_RESET = 24'h00_2000;
+localparam [15:0] PK_SNAP_COUNT_RESET = 16'h0400;
+localparam [7:0] PK_ROLLBACK_LIMIT_RESET = 8'd4;
+localparam [19:0] PK_AGC_LEN_RESET = 20'h0_0400;
+localparam [31:0] PK_TRAIN_CFG_RESET = 32'h0040_0400;
+localparam [31:0] PK_TRAIN_CFG_MASK = 32'h00FF_FFFF;
+localparam [23:0] PK_BUDGET_AGC_RESET = 24'h00_2000;
+localparam [23:0] PK_BUDGET_BLIND_RESET = 24'h01_0000;
+localparam [23:0] PK_BUDGET_SYNC_RESET = 24'h00_4000;
+localparam [23:0] PK_BUDGET_TRAIN_RESET = 24'h04_0000;
+localparam [23:0] PK_BUDGET_DATA_RESET = 24'h01_0000;
+localparam [31:0] PK_GEAR_MASK = 32'h000F_FFFF;
+localparam [31:0] PK_GEAR_LEN_MASK = 32'h3FFF_FFFF;
+localparam [31:0] PK_FREEZE_MASK = 32'h0FFF_0FFF;
