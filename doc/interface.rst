@@ -328,6 +328,11 @@ Symbols are 32 cycles apart, or 16 or 48 around a slip. Windows never overlap,
 because the shortest spacing is 16 cycles. A symbol at 16-cycle spacing has
 its pre strobe in the fin cycle of the symbol before it.
 
+Inside the block the timing unit passes one symbol number (n_k) with each
+strobe. When a pre and a fin fall in one cycle the number is that of the symbol
+whose window opens, and the FFE takes the number of the finishing symbol from
+its own pre.
+
 Timing recovery guarantees that two slips are at least 64 interpolants apart,
 so two consecutive symbol spacings are never both 16 cycles.
 

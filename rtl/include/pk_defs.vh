@@ -1,5 +1,7 @@
 // Shared widths, formats and constants of the equalizer.
 // A format "S<w>F<f>" is a <w>-bit two's-complement word with <f> fraction bits.
+// Every module includes this file and uses only a part of it.
+// verilator lint_off UNUSEDPARAM
 
 // CLOCK AND EVENT SCHEDULE
 localparam integer PK_ADC_PERIOD = 16;  // cycles between ADC strobes
@@ -15,7 +17,7 @@ localparam integer PK_T_IN = 1;  // strobe supervisor input register
 localparam integer PK_T_EC = 1;  // echo subtract
 localparam integer PK_T_LC = 3;  // AGC multiply, BLW subtract, saturate
 localparam integer PK_T_TR = 36;  // look-ahead of two strobes plus Farrow
-localparam integer PK_T_FFE = 3;  // tap 0 product and final sum
+localparam integer PK_T_FFE = 4;  // tap 0 product and final sum
 localparam integer PK_T_DFE = 3;  // loop add, slicer, output register
 localparam integer PK_T_PRE = 16;  // symbol pre strobe ahead of the fin strobe
 localparam integer PK_WIN_LEN = 8;  // bank window cycles from the pre strobe
@@ -107,3 +109,4 @@ localparam [2:0] PK_SEQ_SYNC = 3'd3;
 localparam [2:0] PK_SEQ_TRAIN = 3'd4;
 localparam [2:0] PK_SEQ_DATA = 3'd5;
 localparam [2:0] PK_SEQ_FAIL = 3'd6;
+// verilator lint_on UNUSEDPARAM

@@ -1,4 +1,6 @@
 // Register offsets and fields of the APB slave.
+// Every module includes this file and uses only a part of it.
+// verilator lint_off UNUSEDPARAM
 
 localparam integer PK_APB_AW = 12;
 
@@ -178,3 +180,4 @@ localparam [23:0] PK_BUDGET_DATA_RESET = 24'h01_0000;
 localparam [31:0] PK_GEAR_MASK = 32'h000F_FFFF;
 localparam [31:0] PK_GEAR_LEN_MASK = 32'h3FFF_FFFF;
 localparam [31:0] PK_FREEZE_MASK = 32'h0FFF_0FFF;
+// verilator lint_on UNUSEDPARAM
