@@ -48,3 +48,8 @@ test: $(TEST_TARGETS)
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+.PHONY: mutants
+mutants:
+	@BUILD=$(BUILD) dv/mutants/run.sh

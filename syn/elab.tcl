@@ -18,8 +18,8 @@ close $fh
 
 read_slang -I rtl/include --top pk_dfe_top -G EC_ENABLE=$ec -G TR_ENABLE=$tr -G BIQUAD_ENABLE=$bq {*}$files
 hierarchy -check -top pk_dfe_top
-proc
-flatten
+yosys proc
+yosys flatten
 opt_clean
 
 # Every latch is unintended in this design.

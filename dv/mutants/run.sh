@@ -29,17 +29,20 @@ lines = open(path).read().split("\n")
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
-  (cd "$copy" && timeout 900 make --no-print-directory BUILD="$root/$work/$id/build" "$test" > "$root/$work/$id.log" 2>&1)
+  (cd "$copy" && timeout 900 make --no-print-directory "$test" > "$root/$work/$id.log" 2>&1)
   status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id $unit $kind SURVIVED ($test)"
     survived=$((survived + 1))
-  elif [ "$status" -eq 124 ] || grep -q "Exiting due to" "$work/$id.log"; then
-    echo "$id $unit $kind BUILD ERROR, not a kill ($test)"
+  elif [ "$status" -eq 124 ] || grep -qE "Exiting due to|No such file|command not found" "$work/$id.log"; then
+    echo "$id $unit $kind BUILD ERROR or TIME-OUT, not a kill ($test)"
     broken=$((broken + 1))
-  else
+  elif grep -qE "[0-9]+ passed, [1-9][0-9]* failed|Assertion failed|watchdog|FAIL" "$work/$id.log"; then
     echo "$id $unit $kind killed ($test)"
     killed=$((killed + 1))
+  else
+    echo "$id $unit $kind NO VERDICT, see $work/$id.log"
+    broken=$((broken + 1))
   fi
   rm -rf "$copy/build"
 done < dv/mutants/mutants.tsv
