@@ -1,0 +1,447 @@
+// Bound assertions of the coefficient bank manager.
+module pk_mon_chk #(
+    parameter int BIQUAD_ENABLE = 1
+) (
+    clk,
+    rst_n,
+    dp_restart,
+    tr_sym_pre,
+    regs_shadow,
+    regs_commit_req,
+    regs_capture_req,
+    regs_rollback_req,
+    regs_rmax_wr,
+    seq_rollback_req,
+    mon_bank_a,
+    mon_bank_p,
+    mon_rmax,
+    mon_commit_pend,
+    mon_capture_pend,
+    mon_rollback_pend,
+    mon_rmax_pend,
+    mon_commit_done,
+    mon_commit_refused,
+    mon_capture_done,
+    mon_rollback_done,
+    mon_rmax_done,
+    mon_snap_valid
+);
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  localparam int RMAX_W = 22;
+  localparam int BK_GB = PK_BK_GAIN + 2;
+  localparam logic [RMAX_W-1:0] RMAX_MIN = 22'h20_0000;
+  localparam int BND_DELAY = PK_WIN_LEN;  // pre strobe to the cycle after its boundary
+
+  input logic clk;
+  input logic rst_n;
+  input logic dp_restart;
+  input logic tr_sym_pre;
+  input logic [PK_BANK_W-1:0] regs_shadow;
+  input logic regs_commit_req;
+  input logic regs_capture_req;
+  input logic regs_rollback_req;
+  input logic regs_rmax_wr;
+  input logic seq_rollback_req;
+  input logic [PK_BANK_W-1:0] mon_bank_a;
+  input logic [PK_BANK_W-1:0] mon_bank_p;
+  input logic [RMAX_W-1:0] mon_rmax;
+  input logic mon_commit_pend;
+  input logic mon_capture_pend;
+  input logic mon_rollback_pend;
+  input logic mon_rmax_pend;
+  input logic mon_commit_done;
+  input logic mon_commit_refused;
+  input logic mon_capture_done;
+  input logic mon_rollback_done;
+  input logic mon_rmax_done;
+  input logic mon_snap_valid;
+
+  // Failed assertions, read by the testbench
+  int chk_errors = 0;
+  int chk_imm_errors;  // cycles with a failed one-expression form
+
+  // REFERENCE REGION TEST
+  function automatic longint chk_word(input logic [PK_BANK_W-1:0] bank, input int index);
+    return longint'($signed(bank[index*PK_WORD_W+:PK_WORD_W]));
+  endfunction
+
+  function automatic longint chk_abs(input longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic bit chk_region_ok(input logic [PK_BANK_W-1:0] bank,
+                                       input logic [RMAX_W-1:0] rmax);
+    longint r;
+    longint rsq;
+    longint p1;
+    longint p2;
+    longint a1;
+    longint a2;
+    bit ok;
+    r   = longint'(rmax);
+    rsq = r * r;
+    p1  = chk_word(bank, PK_BK_P1);
+    p2  = chk_word(bank, PK_BK_P2);
+    a1  = chk_word(bank, PK_BK_A1);
+    a2  = chk_word(bank, PK_BK_A2);
+    ok  = (chk_abs(p1) <= r) && (chk_abs(p2) <= r);
+    if (BIQUAD_ENABLE != 0) begin
+      ok = ok && (chk_abs(a2) * 64'sd4194304 < rsq);
+      ok = ok && (chk_abs(a1) * r < rsq + a2 * 64'sd4194304);
+    end
+    return ok;
+  endfunction
+
+  function automatic bit chk_biquad_clear(input logic [PK_WORD_W-1:0] gb,
+                                          input logic [PK_WORD_W-1:0] a1,
+                                          input logic [PK_WORD_W-1:0] a2);
+    return (BIQUAD_ENABLE != 0) || ((gb == '0) && (a1 == '0) && (a2 == '0));
+  endfunction
+
+  function automatic logic [PK_BANK_W-1:0] chk_keep(input logic [PK_BANK_W-1:0] bank);
+    logic [PK_BANK_W-1:0] kept;
+    kept = bank;
+    if (BIQUAD_ENABLE == 0) begin
+      kept[BK_GB*PK_WORD_W+:PK_WORD_W] = '0;
+      kept[PK_BK_A1*PK_WORD_W+:PK_WORD_W] = '0;
+      kept[PK_BK_A2*PK_WORD_W+:PK_WORD_W] = '0;
+    end
+    return kept;
+  endfunction
+
+  wire chk_biquad_ok =
+      chk_biquad_clear(mon_bank_a[BK_GB*PK_WORD_W+:PK_WORD_W],
+                       mon_bank_a[PK_BK_A1*PK_WORD_W+:PK_WORD_W],
+                       mon_bank_a[PK_BK_A2*PK_WORD_W+:PK_WORD_W]) &&
+      chk_biquad_clear(mon_bank_p[BK_GB*PK_WORD_W+:PK_WORD_W],
+                       mon_bank_p[PK_BK_A1*PK_WORD_W+:PK_WORD_W],
+                       mon_bank_p[PK_BK_A2*PK_WORD_W+:PK_WORD_W]);
+  wire [4:0] chk_pulses = {
+    mon_commit_done, mon_commit_refused, mon_capture_done, mon_rollback_done, mon_rmax_done
+  };
+
+  // Verible breaks temporal expressions apart, so they keep this layout.
+  // verilog_format: off
+
+  // BANK A
+  a_bank_a_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(mon_bank_a) |-> $past(tr_sym_pre, BND_DELAY) || $past(dp_restart))
+  else begin
+    chk_errors++;
+    $error("bank A changed away from a boundary and outside restart");
+  end
+
+  a_bank_a_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(mon_bank_a) |-> mon_commit_done || mon_rollback_done || mon_rmax_done)
+  else begin
+    chk_errors++;
+    $error("bank A changed without a commit, rollback or rmax change");
+  end
+
+  a_bank_a_region :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_region_ok(mon_bank_a, mon_rmax))
+  else begin
+    chk_errors++;
+    $error("poles of bank A fail the region test");
+  end
+
+  a_bank_p_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_bank_p == mon_bank_a)
+  else begin
+    chk_errors++;
+    $error("bank P differs from bank A without a proposal");
+  end
+
+  a_biquad_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_biquad_ok)
+  else begin
+    chk_errors++;
+    $error("biquad word set in a build without the biquad");
+  end
+
+  a_rmax_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mon_rmax >= RMAX_MIN) && (mon_rmax <= PK_RMAX_MAX))
+  else begin
+    chk_errors++;
+    $error("rmax in force outside its range");
+  end
+
+  // COMMIT LANDS THE TESTED SET OR NOTHING
+  a_commit_takes_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_commit_done |-> mon_bank_a == chk_keep($past(regs_shadow)))
+  else begin
+    chk_errors++;
+    $error("commit landed other than the shadow bank");
+  end
+
+  a_refused_keeps_a :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_commit_refused |-> $stable(mon_bank_a))
+  else begin
+    chk_errors++;
+    $error("refused commit changed bank A");
+  end
+
+  // RESULT PULSES
+  a_commit_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mon_commit_done && mon_commit_refused))
+  else begin
+    chk_errors++;
+    $error("commit done and refused together");
+  end
+
+  a_commit_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mon_commit_done || mon_commit_refused) |-> !mon_rollback_done && !mon_capture_done &&
+      !mon_rmax_done)
+  else begin
+    chk_errors++;
+    $error("commit resolved together with another event");
+  end
+
+  a_pulses_single :
+  assert property (@(posedge clk) disable iff (!rst_n) (chk_pulses & $past(chk_pulses)) == '0)
+  else begin
+    chk_errors++;
+    $error("result pulse longer than one cycle: %b", chk_pulses);
+  end
+
+  a_commit_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mon_commit_done || mon_commit_refused) |-> $past(mon_commit_pend) && mon_commit_pend)
+  else begin
+    chk_errors++;
+    $error("commit result without a pending commit");
+  end
+
+  a_capture_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_capture_done |-> $past(mon_capture_pend) && mon_capture_pend)
+  else begin
+    chk_errors++;
+    $error("capture result without a pending capture");
+  end
+
+  a_rollback_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_rollback_done |-> $past(mon_rollback_pend) && mon_rollback_pend)
+  else begin
+    chk_errors++;
+    $error("rollback result without an armed rollback");
+  end
+
+  a_rmax_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_rmax_done |-> $past(mon_rmax_pend) && mon_rmax_pend)
+  else begin
+    chk_errors++;
+    $error("rmax result without a pending change");
+  end
+
+  // PENDING FLAGS
+  a_commit_raises :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_commit_req |=> mon_commit_pend)
+  else begin
+    chk_errors++;
+    $error("commit request not pending");
+  end
+
+  a_capture_raises :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_capture_req |=> mon_capture_pend)
+  else begin
+    chk_errors++;
+    $error("capture request not pending");
+  end
+
+  a_rollback_raises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (regs_rollback_req || (seq_rollback_req && mon_snap_valid)) && !dp_restart
+      |=> mon_rollback_pend)
+  else begin
+    chk_errors++;
+    $error("rollback request not armed");
+  end
+
+  a_rmax_raises :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_rmax_wr |=> mon_rmax_pend)
+  else begin
+    chk_errors++;
+    $error("rmax write not pending");
+  end
+
+  a_commit_pend_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(mon_commit_pend) |-> $past(mon_commit_done || mon_commit_refused))
+  else begin
+    chk_errors++;
+    $error("commit pending fell without its result");
+  end
+
+  a_capture_pend_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(mon_capture_pend) |-> $past(mon_capture_done))
+  else begin
+    chk_errors++;
+    $error("capture pending fell without its result");
+  end
+
+  a_rollback_pend_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(mon_rollback_pend) |-> $past(mon_rollback_done) || $past(dp_restart))
+  else begin
+    chk_errors++;
+    $error("rollback pending fell without its result or a restart");
+  end
+
+  a_rmax_pend_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(mon_rmax_pend) |-> $past(mon_rmax_done))
+  else begin
+    chk_errors++;
+    $error("rmax pending fell without its result");
+  end
+
+  // verilog_format: on
+
+  // ONE-EXPRESSION FORMS
+  // The same properties over explicit history registers, as clocked
+  // immediate assertions for tools without temporal operators.
+  logic [BND_DELAY:1] chk_pre_q;
+  logic chk_restart_q;
+  logic [PK_BANK_W-1:0] chk_bank_a_q;
+  logic [PK_BANK_W-1:0] chk_shadow_q;
+  logic chk_commit_pend_q;
+  logic chk_capture_pend_q;
+  logic chk_rollback_pend_q;
+  logic chk_rmax_pend_q;
+  logic chk_commit_result_q;
+  logic chk_capture_done_q;
+  logic chk_rollback_done_q;
+  logic chk_rmax_done_q;
+  logic [4:0] chk_pulses_q;
+  logic chk_commit_req_q;
+  logic chk_capture_req_q;
+  logic chk_rollback_req_q;
+  logic chk_rmax_wr_q;
+
+  wire chk_commit_result = mon_commit_done || mon_commit_refused;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_pre_q           <= '0;
+      chk_restart_q       <= 1'b0;
+      chk_bank_a_q        <= '0;
+      chk_shadow_q        <= '0;
+      chk_commit_pend_q   <= 1'b0;
+      chk_capture_pend_q  <= 1'b0;
+      chk_rollback_pend_q <= 1'b0;
+      chk_rmax_pend_q     <= 1'b0;
+      chk_commit_result_q <= 1'b0;
+      chk_capture_done_q  <= 1'b0;
+      chk_rollback_done_q <= 1'b0;
+      chk_rmax_done_q     <= 1'b0;
+      chk_pulses_q        <= '0;
+      chk_commit_req_q    <= 1'b0;
+      chk_capture_req_q   <= 1'b0;
+      chk_rollback_req_q  <= 1'b0;
+      chk_rmax_wr_q       <= 1'b0;
+    end else begin
+      chk_pre_q <= {chk_pre_q[BND_DELAY-1:1], tr_sym_pre};
+      chk_restart_q <= dp_restart;
+      chk_bank_a_q <= mon_bank_a;
+      chk_shadow_q <= regs_shadow;
+      chk_commit_pend_q <= mon_commit_pend;
+      chk_capture_pend_q <= mon_capture_pend;
+      chk_rollback_pend_q <= mon_rollback_pend;
+      chk_rmax_pend_q <= mon_rmax_pend;
+      chk_commit_result_q <= chk_commit_result;
+      chk_capture_done_q <= mon_capture_done;
+      chk_rollback_done_q <= mon_rollback_done;
+      chk_rmax_done_q <= mon_rmax_done;
+      chk_pulses_q <= chk_pulses;
+      chk_commit_req_q <= regs_commit_req;
+      chk_capture_req_q <= regs_capture_req;
+      chk_rollback_req_q  <= (regs_rollback_req || (seq_rollback_req && mon_snap_valid)) &&
+          !dp_restart;
+      chk_rmax_wr_q <= regs_rmax_wr;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_imm_errors <= 0;
+    end else begin
+      i_bank_a_at_boundary :
+      assert ((mon_bank_a == chk_bank_a_q) || chk_pre_q[BND_DELAY] || chk_restart_q)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_bank_a_event :
+      assert ((mon_bank_a == chk_bank_a_q) || mon_commit_done || mon_rollback_done || mon_rmax_done)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_bank_a_region :
+      assert (chk_region_ok(mon_bank_a, mon_rmax))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_bank_p_follows :
+      assert (mon_bank_p == mon_bank_a)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_commit_takes_shadow :
+      assert (!mon_commit_done || (mon_bank_a == chk_keep(chk_shadow_q)))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_refused_keeps_a :
+      assert (!mon_commit_refused || (mon_bank_a == chk_bank_a_q))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_commit_exclusive :
+      assert (!(mon_commit_done && mon_commit_refused))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_commit_alone :
+      assert (!chk_commit_result || (!mon_rollback_done && !mon_capture_done && !mon_rmax_done))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_pulses_single :
+      assert ((chk_pulses & chk_pulses_q) == '0)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_commit_follows :
+      assert (!chk_commit_result || (chk_commit_pend_q && mon_commit_pend))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_capture_follows :
+      assert (!mon_capture_done || (chk_capture_pend_q && mon_capture_pend))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_rollback_follows :
+      assert (!mon_rollback_done || (chk_rollback_pend_q && mon_rollback_pend))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_rmax_follows :
+      assert (!mon_rmax_done || (chk_rmax_pend_q && mon_rmax_pend))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_commit_raises :
+      assert (!chk_commit_req_q || mon_commit_pend)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_capture_raises :
+      assert (!chk_capture_req_q || mon_capture_pend)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_rollback_raises :
+      assert (!chk_rollback_req_q || mon_rollback_pend)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_rmax_raises :
+      assert (!chk_rmax_wr_q || mon_rmax_pend)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_commit_pend_falls :
+      assert (!(chk_commit_pend_q && !mon_commit_pend) || chk_commit_result_q)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_capture_pend_falls :
+      assert (!(chk_capture_pend_q && !mon_capture_pend) || chk_capture_done_q)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_rollback_pend_falls :
+      assert (!(chk_rollback_pend_q && !mon_rollback_pend) || chk_rollback_done_q || chk_restart_q)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_rmax_pend_falls :
+      assert (!(chk_rmax_pend_q && !mon_rmax_pend) || chk_rmax_done_q)
+      else chk_imm_errors <= chk_imm_errors + 1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1611 @@
+// Directed and random tests of pk_mon against a behavioural model of the bank rules.
+module mon_bench #(
+    parameter int BIQUAD_ENABLE = 1,
+    parameter int unsigned SEED = 1,
+    parameter int SOAK_CYCLES = 40000
+) (
+    input  logic clk,
+    output logic finished,
+    output int   passed,
+    output int   failed
+);
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  localparam int RMAX_W = 22;
+  localparam int BK_GB = PK_BK_GAIN + 2;
+  localparam longint SCALE = 64'sd4194304;  // 2^22
+  localparam longint POLE_MAX = 64'sd8388607;
+  localparam longint POLE_MIN = -64'sd8388608;
+  localparam logic [RMAX_W-1:0] RMAX_MIN = 22'h20_0000;
+  localparam logic [PK_MSE_W-1:0] MSE_RESET = 24'h3F_FFFF;
+  localparam longint DEC_DELAY = 25;  // pre strobe to the MSE update of its symbol
+  localparam longint COMMIT_CYCLES = 8;
+  localparam longint RMAX_BUDGET = 64;
+  localparam int MAX_REPORTS = 12;
+
+  localparam int SYM_OFF = 0;
+  localparam int SYM_32 = 1;
+  localparam int SYM_MIX = 2;
+  localparam int SYM_48 = 3;
+  localparam int SYM_SHORT = 4;  // 16 and 48 in turn
+
+  localparam int MSE_HIGH = 0;
+  localparam int MSE_LOW = 1;
+  localparam int MSE_MOSTLY_LOW = 2;
+  localparam int MSE_RANDOM = 3;
+
+  typedef logic [PK_BANK_W-1:0] bank_t;
+
+  // DUT PORTS
+  logic rst_n;
+  logic dp_restart;
+  logic tr_sym_pre;
+  bank_t regs_shadow;
+  logic regs_commit_req;
+  logic regs_capture_req;
+  logic regs_rollback_req;
+  logic regs_rmax_wr;
+  logic [RMAX_W-1:0] regs_rmax;
+  logic [PK_FFE_TAPS-1:0] regs_ffe_mask;
+  logic [PK_DFE_TAPS-1:0] regs_dfe_mask;
+  logic [31:0] regs_tail_cfg;
+  logic cfg_snap_en;
+  logic [PK_MSE_W-1:0] cfg_thr_snap;
+  logic [15:0] cfg_snap_count;
+  logic [3:0] cfg_mse_shift;
+  logic [PK_SEQ_W-1:0] seq_state;
+  logic [PK_MSE_W-1:0] seq_mse;
+  logic seq_mse_valid;
+  logic seq_lock;
+  logic seq_rollback_req;
+  bank_t mon_bank_a;
+  logic [PK_FFE_TAPS-1:0] mon_ffe_mask;
+  logic [PK_DFE_TAPS-1:0] mon_dfe_mask;
+  logic [31:0] mon_tail_cfg;
+  logic [RMAX_W-1:0] mon_rmax;
+  logic mon_commit_pend;
+  logic mon_capture_pend;
+  logic mon_rollback_pend;
+  logic mon_rmax_pend;
+  logic mon_commit_done;
+  logic mon_commit_refused;
+  logic mon_capture_done;
+  logic mon_rollback_done;
+  logic mon_rmax_done;
+  logic mon_snap_valid;
+  logic [PK_MSE_W-1:0] mon_good_mse;
+
+  pk_mon #(
+      .BIQUAD_ENABLE(BIQUAD_ENABLE)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dp_restart        (dp_restart),
+      .tr_sym_pre        (tr_sym_pre),
+      .regs_shadow       (regs_shadow),
+      .regs_commit_req   (regs_commit_req),
+      .regs_capture_req  (regs_capture_req),
+      .regs_rollback_req (regs_rollback_req),
+      .regs_rmax_wr      (regs_rmax_wr),
+      .regs_rmax         (regs_rmax),
+      .regs_ffe_mask     (regs_ffe_mask),
+      .regs_dfe_mask     (regs_dfe_mask),
+      .regs_tail_cfg     (regs_tail_cfg),
+      .cfg_snap_en       (cfg_snap_en),
+      .cfg_thr_snap      (cfg_thr_snap),
+      .cfg_snap_count    (cfg_snap_count),
+      .cfg_mse_shift     (cfg_mse_shift),
+      .seq_state         (seq_state),
+      .seq_mse           (seq_mse),
+      .seq_mse_valid     (seq_mse_valid),
+      .seq_lock          (seq_lock),
+      .seq_rollback_req  (seq_rollback_req),
+      .mon_bank_a        (mon_bank_a),
+      .mon_ffe_mask      (mon_ffe_mask),
+      .mon_dfe_mask      (mon_dfe_mask),
+      .mon_tail_cfg      (mon_tail_cfg),
+      .mon_rmax          (mon_rmax),
+      .mon_commit_pend   (mon_commit_pend),
+      .mon_capture_pend  (mon_capture_pend),
+      .mon_rollback_pend (mon_rollback_pend),
+      .mon_rmax_pend     (mon_rmax_pend),
+      .mon_commit_done   (mon_commit_done),
+      .mon_commit_refused(mon_commit_refused),
+      .mon_capture_done  (mon_capture_done),
+      .mon_rollback_done (mon_rollback_done),
+      .mon_rmax_done     (mon_rmax_done),
+      .mon_snap_valid    (mon_snap_valid),
+      .mon_good_mse      (mon_good_mse)
+  );
+
+  // BOOKKEEPING
+  longint cyc = 0;  // number of the current cycle
+  int errors = 0;
+  int reports = 0;
+  string test_name = "";
+
+  task automatic fail_msg(input string msg);
+    errors++;
+    if (reports < MAX_REPORTS) begin
+      reports++;
+      $display("[bq%0d cycle %0d] %s: %s", BIQUAD_ENABLE, cyc, test_name, msg);
+    end
+  endtask
+
+  function automatic int unsigned rnd(input int unsigned n);
+    return (n <= 1) ? 0 : $urandom_range(n - 1, 0);
+  endfunction
+
+  // REFERENCE ARITHMETIC
+  function automatic longint word_of(input bank_t bank, input int index);
+    /* verilator no_inline_task */
+    return longint'($signed(bank[index*PK_WORD_W+:PK_WORD_W]));
+  endfunction
+
+  function automatic bank_t with_word(input bank_t bank, input int index, input longint value);
+    /* verilator no_inline_task */
+    bank_t result;
+    result = bank;
+    result[index*PK_WORD_W+:PK_WORD_W] = value[PK_WORD_W-1:0];
+    return result;
+  endfunction
+
+  function automatic bank_t with_poles(input bank_t bank, input longint p1, input longint p2,
+                                       input longint a1, input longint a2);
+    /* verilator no_inline_task */
+    bank_t result;
+    result = with_word(bank, PK_BK_P1, p1);
+    result = with_word(result, PK_BK_P2, p2);
+    result = with_word(result, PK_BK_A1, a1);
+    result = with_word(result, PK_BK_A2, a2);
+    return result;
+  endfunction
+
+  function automatic longint mag(input longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic longint sign_of(input longint value);
+    return (value < 0) ? -64'sd1 : ((value > 0) ? 64'sd1 : 64'sd0);
+  endfunction
+
+  function automatic longint floor_div(input longint num, input longint den);
+    longint q;
+    q = num / den;
+    if ((num % den != 0) && (num < 0)) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint ceil_div(input longint num, input longint den);
+    return -floor_div(-num, den);
+  endfunction
+
+  function automatic bank_t keep_words(input bank_t bank);
+    /* verilator no_inline_task */
+    bank_t result;
+    result = bank;
+    if (BIQUAD_ENABLE == 0) begin
+      result = with_word(result, BK_GB, 0);
+      result = with_word(result, PK_BK_A1, 0);
+      result = with_word(result, PK_BK_A2, 0);
+    end
+    return result;
+  endfunction
+
+  function automatic bit ref_pass(input bank_t bank, input longint r);
+    /* verilator no_inline_task */
+    longint p1;
+    longint p2;
+    longint a1;
+    longint a2;
+    bit ok;
+    p1 = word_of(bank, PK_BK_P1);
+    p2 = word_of(bank, PK_BK_P2);
+    a1 = word_of(bank, PK_BK_A1);
+    a2 = word_of(bank, PK_BK_A2);
+    ok = (mag(p1) <= r) && (mag(p2) <= r);
+    if (BIQUAD_ENABLE != 0) begin
+      ok = ok && (mag(a2) * SCALE < r * r);
+      ok = ok && (mag(a1) * r < r * r + a2 * SCALE);
+    end
+    return ok;
+  endfunction
+
+  // Projection steps 1 to 3, before the retest
+  function automatic bank_t ref_clamp(input bank_t bank, input longint r);
+    /* verilator no_inline_task */
+    longint p1;
+    longint p2;
+    longint a1;
+    longint a2;
+    longint inv;
+    inv = (64'sd1 <<< 44) / r;
+    p1  = word_of(bank, PK_BK_P1);
+    p2  = word_of(bank, PK_BK_P2);
+    a1  = word_of(bank, PK_BK_A1);
+    a2  = word_of(bank, PK_BK_A2);
+    if (mag(p1) > r) p1 = sign_of(p1) * r;
+    if (mag(p2) > r) p2 = sign_of(p2) * r;
+    if (BIQUAD_ENABLE != 0) begin
+      if (mag(a2) * SCALE >= r * r) a2 = sign_of(a2) * (ceil_div(r * r, SCALE) - 1);
+      if (mag(a1) * r >= r * r + a2 * SCALE)
+        a1 = sign_of(a1) * (r + floor_div(a2 * inv, SCALE) - 2);
+    end
+    return with_poles(bank, p1, p2, a1, a2);
+  endfunction
+
+  function automatic bank_t ref_project(input bank_t bank, input longint r);
+    /* verilator no_inline_task */
+    bank_t result;
+    result = ref_clamp(bank, r);
+    if (!ref_pass(result, r)) result = with_poles(bank, 0, 0, 0, 0);
+    return result;
+  endfunction
+
+  // STIMULUS HELPERS
+  function automatic longint clamp_pole(input longint value);
+    if (value > POLE_MAX) return POLE_MAX;
+    if (value < POLE_MIN) return POLE_MIN;
+    return value;
+  endfunction
+
+  function automatic longint rand_span(input longint lo, input longint hi);
+    return lo + longint'($urandom_range(32'(hi - lo), 0));
+  endfunction
+
+  function automatic longint pick_pole(input longint limit);
+    /* verilator no_inline_task */
+    longint value;
+    int unsigned choice;
+    choice = rnd(6);
+    case (choice)
+      0: value = rand_span(-limit, limit);
+      1: value = limit + rand_span(-2, 2);
+      2: value = -limit + rand_span(-2, 2);
+      3: value = rand_span(POLE_MIN, POLE_MAX);
+      4: value = 0;
+      default: value = rand_span(-limit / 2, limit / 2);
+    endcase
+    return clamp_pole(value);
+  endfunction
+
+  function automatic bank_t rand_bank();
+    /* verilator no_inline_task */
+    bank_t bank;
+    for (int i = 0; i < PK_BANK_WORDS; i++) bank[i*PK_WORD_W+:PK_WORD_W] = 24'($urandom());
+    return bank;
+  endfunction
+
+  // A bank with poles near the region edges of rmax r
+  function automatic bank_t rand_edge_bank(input longint r);
+    /* verilator no_inline_task */
+    bank_t bank;
+    longint k2;
+    longint a2;
+    longint a1;
+    longint bound;
+    int unsigned choice;
+    bank = rand_bank();
+    k2 = ceil_div(r * r, SCALE);
+    a2 = pick_pole(k2);
+    bound = floor_div(r * r + a2 * SCALE, r);
+    choice = rnd(5);
+    case (choice)
+      0: a1 = bound + rand_span(-2, 2);
+      1: a1 = -bound + rand_span(-2, 2);
+      2: a1 = rand_span(-bound, bound);
+      3: a1 = rand_span(POLE_MIN, POLE_MAX);
+      default: a1 = 0;
+    endcase
+    return with_poles(bank, pick_pole(r), pick_pole(r), clamp_pole(a1), a2);
+  endfunction
+
+  // A passing bank whose biquad sits close to a2 = -R^2 / 2^22, where a
+  // smaller rmax often leaves a projected set that fails its retest.
+  function automatic bank_t corner_bank(input longint r);
+    /* verilator no_inline_task */
+    longint k2;
+    longint a2;
+    longint bound;
+    longint p1;
+    longint p2;
+    longint a1;
+    bank_t  bank;
+    k2 = ceil_div(r * r, SCALE);
+    a2 = -(k2 - 1) + longint'(rnd(3000));
+    bound = floor_div(r * r + a2 * SCALE - 1, r);
+    bank = rand_bank();
+    p1 = r - longint'(rnd(3));
+    p2 = -r + longint'(rnd(3));
+    a1 = bound - longint'(rnd(4));
+    if (rnd(2) != 0) a1 = -a1;
+    return with_poles(bank, p1, p2, a1, a2);
+  endfunction
+
+  function automatic logic [RMAX_W-1:0] rand_rmax();
+    int unsigned choice;
+    choice = rnd(4);
+    case (choice)
+      0: return RMAX_MIN;
+      1: return PK_RMAX_MAX;
+      default: return RMAX_W'(rand_span(longint'(RMAX_MIN), longint'(PK_RMAX_MAX)));
+    endcase
+  endfunction
+
+  // SYMBOL AND DECISION SOURCE
+  int sym_mode = SYM_OFF;
+  int sym_gap = 0;
+  int sym_last = 32;
+  int mse_mode = MSE_HIGH;
+  longint dec_due[$];
+
+  function automatic int next_spacing();
+    int unsigned choice;
+    case (sym_mode)
+      SYM_48: return 48;
+      SYM_SHORT: return (sym_last == 16) ? 48 : 16;
+      SYM_MIX: begin
+        choice = rnd(6);
+        case (choice)
+          0: return (sym_last == 16) ? 32 : 16;
+          1: return 48;
+          default: return 32;
+        endcase
+      end
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic logic [PK_MSE_W-1:0] next_mse();
+    bit low;
+    case (mse_mode)
+      MSE_LOW: low = 1'b1;
+      MSE_MOSTLY_LOW: low = (rnd(40) != 0);
+      MSE_RANDOM: low = rnd(2) != 0;
+      default: low = 1'b0;
+    endcase
+    if (low && (cfg_thr_snap != 0)) return PK_MSE_W'(rnd(cfg_thr_snap));
+    return cfg_thr_snap + PK_MSE_W'(rnd(32'h1000));
+  endfunction
+
+  always @(negedge clk) begin
+    tr_sym_pre = 1'b0;
+    seq_mse_valid = 1'b0;
+    if (!rst_n || dp_restart || (sym_mode == SYM_OFF)) begin
+      sym_gap = 30 + rnd(8);
+      dec_due.delete();
+      if (!rst_n || dp_restart) seq_mse = MSE_RESET;
+    end else begin
+      if (sym_gap == 0) begin
+        tr_sym_pre = 1'b1;
+        dec_due.push_back(cyc + DEC_DELAY);
+        sym_last = next_spacing();
+        sym_gap  = sym_last - 1;
+      end else begin
+        sym_gap--;
+      end
+      if ((dec_due.size() > 0) && (dec_due[0] == cyc)) begin
+        void'(dec_due.pop_front());
+        seq_mse_valid = 1'b1;
+        seq_mse = next_mse();
+      end
+    end
+  end
+
+  // MODEL
+  typedef struct {
+    bit rst_n;
+    bit restart;
+    bit pre;
+    bit commit;
+    bit capture;
+    bit rb_cmd;
+    bit rmax_wr;
+    logic [RMAX_W-1:0] rmax;
+    bank_t shadow;
+    logic [PK_FFE_TAPS-1:0] ffe_mask;
+    logic [PK_DFE_TAPS-1:0] dfe_mask;
+    logic [31:0] tail_cfg;
+    bit snap_en;
+    logic [PK_MSE_W-1:0] thr;
+    logic [15:0] snap_count;
+    logic [3:0] shift;
+    logic [PK_SEQ_W-1:0] state;
+    logic [PK_MSE_W-1:0] mse;
+    bit mse_valid;
+    bit lock;
+    bit seq_rb;
+  } inputs_t;
+
+  bank_t md_a;
+  bank_t md_p;
+  bank_t md_c;
+  bank_t md_g;
+  bit md_c_full;
+  longint md_count;
+  bit md_snap_valid;
+  logic [PK_MSE_W-1:0] md_good_mse;
+  bit md_stop;
+  bit md_lock_q;
+  bit md_rb_armed;
+  bit md_commit_act;
+  longint md_commit_t;
+  bit md_commit_pass;
+  bank_t md_commit_set;
+  bit md_capture_act;
+  longint md_capture_t;
+  bit md_rmax_act;
+  longint md_rmax_t;
+  bit md_rmax_late;
+  logic [RMAX_W-1:0] md_rmax_new;
+  logic [RMAX_W-1:0] md_rmax;
+  logic [PK_FFE_TAPS-1:0] md_ffe_mask;
+  logic [PK_DFE_TAPS-1:0] md_dfe_mask;
+  logic [31:0] md_tail_cfg;
+  bit md_commit_done;
+  bit md_commit_refused;
+  bit md_capture_done;
+  bit md_rollback_done;
+  bit md_rmax_done;
+  bit md_pre_hist[PK_WIN_LEN];
+  bit md_restart_hist[PK_WIN_LEN];
+  bit md_bnd;
+
+  inputs_t prev_in;
+  bit have_prev = 0;
+
+  // Coverage of the rarer situations
+  int cov_projected = 0;
+  int cov_zeroed = 0;
+  int cov_moved = 0;
+  int cov_capture_rmax = 0;
+  int cov_commit_waits = 0;
+  int cov_short = 0;
+  int cov_promotions = 0;
+  int cov_late = 0;
+  longint md_last_load = 0;
+  longint md_last_bnd = 0;
+
+  function automatic void count_projection(input bank_t bank, input longint r);
+    if (ref_clamp(bank, r) != bank) cov_projected++;
+    if (!ref_pass(ref_clamp(bank, r), r)) cov_zeroed++;
+  endfunction
+
+  function automatic inputs_t sample_inputs();
+    inputs_t x;
+    x.rst_n = rst_n;
+    x.restart = dp_restart;
+    x.pre = tr_sym_pre;
+    x.commit = regs_commit_req;
+    x.capture = regs_capture_req;
+    x.rb_cmd = regs_rollback_req;
+    x.rmax_wr = regs_rmax_wr;
+    x.rmax = regs_rmax;
+    x.shadow = regs_shadow;
+    x.ffe_mask = regs_ffe_mask;
+    x.dfe_mask = regs_dfe_mask;
+    x.tail_cfg = regs_tail_cfg;
+    x.snap_en = cfg_snap_en;
+    x.thr = cfg_thr_snap;
+    x.snap_count = cfg_snap_count;
+    x.shift = cfg_mse_shift;
+    x.state = seq_state;
+    x.mse = seq_mse;
+    x.mse_valid = seq_mse_valid;
+    x.lock = seq_lock;
+    x.seq_rb = seq_rollback_req;
+    return x;
+  endfunction
+
+  task automatic md_reset();
+    md_a = '0;
+    md_p = '0;
+    md_c = '0;
+    md_g = '0;
+    md_c_full = 0;
+    md_count = 0;
+    md_snap_valid = 0;
+    md_good_mse = MSE_RESET;
+    md_stop = 0;
+    md_lock_q = 0;
+    md_rb_armed = 0;
+    md_commit_act = 0;
+    md_commit_t = 0;
+    md_commit_pass = 0;
+    md_commit_set = '0;
+    md_capture_act = 0;
+    md_capture_t = 0;
+    md_rmax_act = 0;
+    md_rmax_t = 0;
+    md_rmax_late = 0;
+    md_rmax_new = PK_RMAX_MAX;
+    md_rmax = PK_RMAX_MAX;
+    md_ffe_mask = '1;
+    md_dfe_mask = '1;
+    md_tail_cfg = '0;
+    md_commit_done = 0;
+    md_commit_refused = 0;
+    md_capture_done = 0;
+    md_rollback_done = 0;
+    md_rmax_done = 0;
+    md_bnd = 0;
+    for (int i = 0; i < PK_WIN_LEN; i++) begin
+      md_pre_hist[i] = 0;
+      md_restart_hist[i] = 0;
+    end
+  endtask
+
+  // One cycle k of the bank rules. The landing cycle of an rmax change is
+  // only bounded, so the model takes it from the result pulse and checks it.
+  task automatic md_step(input inputs_t x, input longint k, input bit rmax_landed);
+    bit edge_k;
+    bit run;
+    bit c_full_0;
+    bit snap_valid_0;
+    bit rb_land;
+    longint goal;
+    logic [RMAX_W-1:0] rmax_k;
+    bank_t a_before;
+
+    for (int i = PK_WIN_LEN - 1; i > 0; i--) begin
+      md_pre_hist[i] = md_pre_hist[i-1];
+      md_restart_hist[i] = md_restart_hist[i-1];
+    end
+    md_pre_hist[0] = x.pre;
+    md_restart_hist[0] = x.restart;
+    md_bnd = md_pre_hist[PK_WIN_LEN-1];
+    for (int i = 0; i < PK_WIN_LEN; i++) if (md_restart_hist[i]) md_bnd = 0;
+    edge_k = md_bnd || x.restart;
+
+    md_commit_done = 0;
+    md_commit_refused = 0;
+    md_capture_done = 0;
+    md_rollback_done = 0;
+    md_rmax_done = 0;
+    rmax_k = md_rmax;
+    c_full_0 = md_c_full;
+    snap_valid_0 = md_snap_valid;
+    goal = longint'(x.snap_count);
+    if ((64'sd4 <<< x.shift) > goal) goal = 64'sd4 <<< x.shift;
+    run = x.snap_en && (x.state == PK_SEQ_DATA) && !md_stop && !md_rb_armed;
+
+    // 1: rmax change
+    if (rmax_landed) begin
+      if (!md_rmax_act) fail_msg("rmax change landed without a pending write");
+      else if (!edge_k) fail_msg("rmax change landed away from a boundary");
+      md_rmax = md_rmax_new;
+      count_projection(md_a, longint'(md_rmax));
+      if (md_last_load > md_rmax_t) cov_moved++;
+      if (md_capture_act && (k >= md_capture_t + 1)) cov_capture_rmax++;
+      md_a = ref_project(md_a, longint'(md_rmax));
+      md_p = ref_project(md_p, longint'(md_rmax));
+      if (md_c_full) md_c = ref_project(md_c, longint'(md_rmax));
+      if (md_snap_valid) md_g = ref_project(md_g, longint'(md_rmax));
+      md_rmax_act  = 0;
+      md_rmax_done = 1;
+    end else if (md_rmax_act && edge_k && (k - md_rmax_t >= RMAX_BUDGET) && !md_rmax_late) begin
+      md_rmax_late = 1;
+      fail_msg($sformatf("rmax change still pending %0d cycles after the write", k - md_rmax_t));
+    end
+    a_before = md_a;
+
+    // 2: rollback
+    rb_land  = md_rb_armed && md_bnd;
+    if (rb_land) begin
+      md_a = md_g;
+      md_p = md_g;
+      md_c_full = 0;
+      md_stop = 1;
+      md_rollback_done = 1;
+    end
+
+    if (rb_land) md_last_load = k;
+    if (md_bnd) begin
+      if (k - md_last_bnd == 16) cov_short++;
+      md_last_bnd = k;
+    end
+
+    // 3: commit
+    if (md_commit_act && rb_land && (k >= md_commit_t + COMMIT_CYCLES)) cov_commit_waits++;
+    if (md_commit_act && (k >= md_commit_t + COMMIT_CYCLES) &&
+        ((md_bnd && !rb_land) || x.restart)) begin
+      if (md_commit_pass) begin
+        md_last_load = k;
+        md_a = md_commit_set;
+        md_p = md_commit_set;
+        md_commit_done = 1;
+      end else begin
+        md_commit_refused = 1;
+      end
+      md_commit_act = 0;
+    end
+
+    // 4: capture
+    if (md_capture_act && (k >= md_capture_t + 1) && edge_k) begin
+      md_capture_done = 1;
+      md_capture_act  = 0;
+    end
+
+    // 6: snapshot
+    if (md_bnd && run) begin
+      if (!c_full_0 && (x.mse < x.thr)) begin
+        md_c = a_before;
+        md_c_full = 1;
+        md_count = 0;
+        md_last_load = k;
+      end else if (c_full_0 && (md_count >= goal)) begin
+        md_g = md_c;
+        md_last_load = k;
+        cov_promotions++;
+        md_good_mse = x.mse;
+        md_snap_valid = 1;
+        md_c_full = 0;
+      end
+    end
+    if (x.mse_valid && run && c_full_0 && (md_count >= goal) && !(md_bnd && run)) cov_late++;
+    if (x.mse_valid && run && c_full_0 && (md_count < goal)) begin
+      if (x.mse < x.thr) md_count++;
+      else md_c_full = 0;
+    end
+
+    // Rollback requests and the snapshot stop
+    if (x.restart) begin
+      md_rb_armed = 0;
+    end else begin
+      md_rb_armed = (md_rb_armed && !rb_land) || x.rb_cmd || (x.seq_rb && snap_valid_0);
+    end
+    if (x.restart) md_stop = 0;
+    else if (!rb_land && x.lock && !md_lock_q) md_stop = 0;
+    md_lock_q = x.lock;
+
+    if (x.restart) begin
+      md_c_full = 0;
+      md_count = 0;
+      md_snap_valid = 0;
+    end
+
+    if (edge_k) begin
+      md_ffe_mask = x.ffe_mask;
+      md_dfe_mask = x.dfe_mask;
+      md_tail_cfg = x.tail_cfg;
+    end
+
+    // New requests
+    if (x.commit) begin
+      md_commit_act = 1;
+      md_commit_t = k;
+      md_commit_set = keep_words(x.shadow);
+      md_commit_pass = ref_pass(md_commit_set, longint'(rmax_k));
+    end
+    if (x.capture) begin
+      md_capture_act = 1;
+      md_capture_t   = k;
+    end
+    if (x.rmax_wr) begin
+      md_rmax_act = 1;
+      md_rmax_t = k;
+      md_rmax_late = 0;
+      md_rmax_new = x.rmax;
+    end
+  endtask
+
+  task automatic expect_bit(input string what, input logic got, input bit want);
+    if (got !== want) fail_msg($sformatf("%s is %b, model %b", what, got, want));
+  endtask
+
+  task automatic md_compare();
+    if (mon_bank_a !== md_a) fail_msg("bank A differs from the model");
+    if (u_dut.mon_bank_p !== md_p) fail_msg("bank P differs from the model");
+    if (md_c_full && (u_dut.mon_bank_c !== md_c)) fail_msg("bank C differs from the model");
+    if (md_snap_valid && (u_dut.mon_bank_g !== md_g)) fail_msg("bank G differs from the model");
+    if (mon_rmax !== md_rmax) fail_msg($sformatf("rmax %h, model %h", mon_rmax, md_rmax));
+    if (mon_good_mse !== md_good_mse) fail_msg("GOOD_MSE differs from the model");
+    if (mon_ffe_mask !== md_ffe_mask) fail_msg("FFE mask differs from the model");
+    if (mon_dfe_mask !== md_dfe_mask) fail_msg("DFE mask differs from the model");
+    if (mon_tail_cfg !== md_tail_cfg) fail_msg("tail configuration differs from the model");
+    expect_bit("commit_done", mon_commit_done, md_commit_done);
+    expect_bit("commit_refused", mon_commit_refused, md_commit_refused);
+    expect_bit("capture_done", mon_capture_done, md_capture_done);
+    expect_bit("rollback_done", mon_rollback_done, md_rollback_done);
+    expect_bit("rmax_done", mon_rmax_done, md_rmax_done);
+    expect_bit("commit_pend", mon_commit_pend,
+               md_commit_act || md_commit_done || md_commit_refused);
+    expect_bit("capture_pend", mon_capture_pend, md_capture_act || md_capture_done);
+    expect_bit("rollback_pend", mon_rollback_pend, md_rb_armed || md_rollback_done);
+    expect_bit("rmax_pend", mon_rmax_pend, md_rmax_act || md_rmax_done);
+    expect_bit("snap_valid", mon_snap_valid, md_snap_valid);
+  endtask
+
+  // Observed events, for the directed checks
+  int n_commit_done = 0;
+  int n_commit_refused = 0;
+  int n_capture_done = 0;
+  int n_rollback_done = 0;
+  int n_rmax_done = 0;
+  int n_snap_promote = 0;
+  longint at_commit = 0;
+  longint at_capture = 0;
+  longint at_rollback = 0;
+  longint at_rmax = 0;
+  longint at_pre = 0;
+
+  // Shadow bank as the register block keeps it
+  bit shadow_wr = 0;
+  bank_t shadow_wr_value;
+
+  always @(posedge clk) begin
+    inputs_t cur;
+    cur = sample_inputs();
+    if (have_prev) begin
+      if (!prev_in.rst_n) md_reset();
+      else md_step(prev_in, cyc - 1, mon_rmax_done);
+      if (rst_n) md_compare();
+    end
+    prev_in   = cur;
+    have_prev = 1;
+
+    if (rst_n) begin
+      if (mon_commit_done) begin
+        n_commit_done++;
+        at_commit = cyc;
+      end
+      if (mon_commit_refused) begin
+        n_commit_refused++;
+        at_commit = cyc;
+      end
+      if (mon_capture_done) begin
+        n_capture_done++;
+        at_capture = cyc;
+      end
+      if (mon_rollback_done) begin
+        n_rollback_done++;
+        at_rollback = cyc;
+      end
+      if (mon_rmax_done) begin
+        n_rmax_done++;
+        at_rmax = cyc;
+      end
+      if (u_dut.mon_snap_promote) n_snap_promote++;
+      if (tr_sym_pre) at_pre = cyc;
+    end
+
+    if (mon_capture_done && shadow_wr) fail_msg("shadow write met a capture result");
+    if (mon_capture_done) regs_shadow <= mon_bank_a;
+    else if (shadow_wr) regs_shadow <= shadow_wr_value;
+
+    cyc++;
+  end
+
+  // DRIVER TASKS
+  // Every task starts and ends just after a falling edge.
+  task automatic step(input int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_cycle(input longint target);
+    while (cyc < target) step();
+  endtask
+
+  task automatic wait_free(input bit for_shadow, input bit for_commit, input bit for_capture,
+                           input bit for_rmax);
+    int guard;
+    guard = 0;
+    while (((for_shadow || for_commit || for_capture) && (mon_commit_pend || mon_capture_pend)) ||
+           ((for_commit || for_rmax) && mon_rmax_pend) || (for_rmax && mon_commit_pend)) begin
+      step();
+      guard++;
+      if (guard > 1000) begin
+        fail_msg("request stayed pending for 1000 cycles");
+        return;
+      end
+    end
+  endtask
+
+  task automatic write_shadow(input bank_t value);
+    wait_free(1, 0, 0, 0);
+    shadow_wr_value = value;
+    shadow_wr = 1;
+    step();
+    shadow_wr = 0;
+    step();
+  endtask
+
+  task automatic command_commit();
+    wait_free(0, 1, 0, 0);
+    regs_commit_req = 1;
+    step();
+    regs_commit_req = 0;
+    step();
+  endtask
+
+  task automatic command_capture();
+    wait_free(0, 0, 1, 0);
+    regs_capture_req = 1;
+    step();
+    regs_capture_req = 0;
+    step();
+  endtask
+
+  // Refused by the register block without a valid snapshot
+  task automatic command_rollback();
+    if (mon_snap_valid) regs_rollback_req = 1;
+    step();
+    regs_rollback_req = 0;
+    step();
+  endtask
+
+  task automatic write_rmax(input logic [RMAX_W-1:0] value);
+    wait_free(0, 0, 0, 1);
+    regs_rmax = value;
+    regs_rmax_wr = 1;
+    step();
+    regs_rmax_wr = 0;
+    step();
+  endtask
+
+  task automatic pulse_seq_rollback();
+    seq_rollback_req = 1;
+    step();
+    seq_rollback_req = 0;
+  endtask
+
+  task automatic restart_for(input int cycles);
+    dp_restart = 1;
+    seq_state  = PK_SEQ_IDLE;
+    seq_lock   = 0;
+    step(cycles);
+    dp_restart = 0;
+  endtask
+
+  task automatic wait_quiet(input int timeout);
+    int guard;
+    guard = 0;
+    while (mon_commit_pend || mon_capture_pend || mon_rollback_pend || mon_rmax_pend) begin
+      step();
+      guard++;
+      if (guard > timeout) begin
+        fail_msg("requests still pending");
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_rmax_done(input int seen);
+    int guard;
+    guard = 0;
+    while (n_rmax_done == seen) begin
+      step();
+      guard++;
+      if (guard > 400) begin
+        fail_msg("rmax change never landed");
+        return;
+      end
+    end
+  endtask
+
+  task automatic set_rmax(input logic [RMAX_W-1:0] value);
+    int seen;
+    seen = n_rmax_done;
+    write_rmax(value);
+    wait_rmax_done(seen);
+    step();
+  endtask
+
+  task automatic commit_expect(input bank_t bank, input bit want_pass, input string what);
+    int done_0;
+    int refused_0;
+    int guard;
+    done_0 = n_commit_done;
+    refused_0 = n_commit_refused;
+    write_shadow(bank);
+    command_commit();
+    guard = 0;
+    while ((n_commit_done == done_0) && (n_commit_refused == refused_0) && (guard < 400)) begin
+      step();
+      guard++;
+    end
+    if (guard >= 400) fail_msg($sformatf("commit of %s never resolved", what));
+    else if ((n_commit_done != done_0) != want_pass)
+      fail_msg($sformatf("commit of %s: expected %s", what, want_pass ? "pass" : "refusal"));
+    step();
+  endtask
+
+  task automatic defaults();
+    dp_restart = 0;
+    shadow_wr = 0;
+    shadow_wr_value = '0;
+    regs_commit_req = 0;
+    regs_capture_req = 0;
+    regs_rollback_req = 0;
+    regs_rmax_wr = 0;
+    regs_rmax = PK_RMAX_MAX;
+    regs_ffe_mask = '1;
+    regs_dfe_mask = '1;
+    regs_tail_cfg = '0;
+    cfg_snap_en = 1;
+    cfg_thr_snap = 24'h00_2000;
+    cfg_snap_count = 16'd0;
+    cfg_mse_shift = 4'd4;
+    seq_state = PK_SEQ_DATA;
+    seq_lock = 0;
+    seq_rollback_req = 0;
+    sym_mode = SYM_32;
+    mse_mode = MSE_HIGH;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 0;
+    defaults();
+    step(4);
+    rst_n = 1;
+    step(2);
+  endtask
+
+  // TESTS
+  int errors_at_start;
+
+  task automatic begin_test(input string name);
+    test_name = name;
+    errors_at_start = errors;
+  endtask
+
+  task automatic end_test();
+    if (errors == errors_at_start) begin
+      passed++;
+      $display("PASS bq%0d %s", BIQUAD_ENABLE, test_name);
+    end else begin
+      failed++;
+      $display("FAIL bq%0d %s (%0d errors)", BIQUAD_ENABLE, test_name, errors - errors_at_start);
+    end
+  endtask
+
+  task automatic t_reset();
+    begin_test("reset values");
+    reset_dut();
+    step(100);
+    if (mon_bank_a !== '0) fail_msg("bank A not zero after reset");
+    if (mon_rmax !== PK_RMAX_MAX) fail_msg("rmax not at its reset value");
+    if (mon_good_mse !== MSE_RESET) fail_msg("GOOD_MSE not at its reset value");
+    if ((mon_ffe_mask !== '1) || (mon_dfe_mask !== '1) || (mon_tail_cfg !== '0))
+      fail_msg("datapath configuration not at its reset value");
+    end_test();
+  endtask
+
+  // Region edge cases, each with the outcome expected in a build with the biquad
+  typedef struct {
+    longint p1;
+    longint p2;
+    longint a1;
+    longint a2;
+    bit pass;
+    bit biquad_only;
+    string what;
+  } edge_case_t;
+
+  edge_case_t cases[$];
+
+  function automatic void add_case(input longint p1, input longint p2, input longint a1,
+                                   input longint a2, input bit pass, input string what);
+    edge_case_t c;
+    c.p1 = p1;
+    c.p2 = p2;
+    c.a1 = a1;
+    c.a2 = a2;
+    c.pass = pass;
+    c.biquad_only = (p1 == 0) && (p2 == 0);
+    c.what = what;
+    cases.push_back(c);
+  endfunction
+
+  // Without the biquad only the first-order poles decide.
+  task automatic run_cases(input bank_t base);
+    edge_case_t c;
+    bit want;
+    for (int i = 0; i < cases.size(); i++) begin
+      c = cases[i];
+      want = c.pass || ((BIQUAD_ENABLE == 0) && c.biquad_only);
+      commit_expect(with_poles(base, c.p1, c.p2, c.a1, c.a2), want, c.what);
+    end
+    cases.delete();
+  endtask
+
+  // Region edges for rmax = 1 - 2^-12. R^2 / 2^22 is not an integer here,
+  // and |a1| R = R^2 + a2 2^22 holds exactly for a2 = -100 (2^12 - 1).
+  task automatic t_edges_max();
+    longint r;
+    longint k2;
+    longint a2;
+    longint a1;
+    begin_test("commit region edges, rmax max");
+    r = longint'(PK_RMAX_MAX);
+    k2 = 64'sd4192257;  // ceil(R^2 / 2^22)
+    a2 = -64'sd409500;
+    a1 = r - 64'sd409600;
+    sym_mode = SYM_32;
+    add_case(0, 0, 0, 0, 1, "zero poles");
+    add_case(r, 0, 0, 0, 1, "p1 = R");
+    add_case(r + 1, 0, 0, 0, 0, "p1 = R + 1");
+    add_case(-r, 0, 0, 0, 1, "p1 = -R");
+    add_case(-r - 1, 0, 0, 0, 0, "p1 = -R - 1");
+    add_case(0, r, 0, 0, 1, "p2 = R");
+    add_case(0, r + 1, 0, 0, 0, "p2 = R + 1");
+    add_case(0, -r, 0, 0, 1, "p2 = -R");
+    add_case(0, -r - 1, 0, 0, 0, "p2 = -R - 1");
+    add_case(0, 0, 0, k2 - 1, 1, "a2 = K - 1");
+    add_case(0, 0, 0, k2, 0, "a2 = K");
+    add_case(0, 0, 0, -k2 + 1, 1, "a2 = -K + 1");
+    add_case(0, 0, 0, -k2, 0, "a2 = -K");
+    add_case(0, 0, a1, a2, 0, "|a1| R = R^2 + a2 2^22");
+    add_case(0, 0, -a1, a2, 0, "|a1| R = R^2 + a2 2^22, a1 < 0");
+    add_case(0, 0, a1 - 1, a2, 1, "|a1| one below the edge");
+    add_case(0, 0, -a1 + 1, a2, 1, "|a1| one below the edge, a1 < 0");
+    add_case(0, 0, r, 0, 0, "a1 = R, a2 = 0");
+    add_case(0, 0, r - 1, 0, 1, "a1 = R - 1, a2 = 0");
+    add_case(r, -r, r - 1, 0, 1, "all poles on the edge");
+    run_cases(rand_bank());
+    end_test();
+  endtask
+
+  // Region edges for rmax = 0.5, where R^2 / 2^22 = 2^20 exactly
+  task automatic t_edges_half();
+    longint r;
+    begin_test("commit region edges, rmax 0.5");
+    add_case(64'sd4000000, -64'sd4000000, 64'sd3000000, 64'sd1000000, 1,
+             "poles inside the old region");
+    run_cases(rand_bank());
+    set_rmax(RMAX_MIN);
+    r = longint'(RMAX_MIN);
+    if (mon_rmax !== RMAX_MIN) fail_msg("rmax 0.5 not applied");
+    if (word_of(mon_bank_a, PK_BK_P1) != r) fail_msg("p1 not projected to R");
+    if (word_of(mon_bank_a, PK_BK_P2) != -r) fail_msg("p2 not projected to -R");
+    add_case(r, -r, 0, 0, 1, "p = R and -R");
+    add_case(r + 1, 0, 0, 0, 0, "p1 = R + 1");
+    add_case(0, -r - 1, 0, 0, 0, "p2 = -R - 1");
+    add_case(0, 0, 0, -64'sd1048576, 0, "a2 2^22 = -R^2");
+    add_case(0, 0, 0, -64'sd1048575, 1, "a2 one inside -R^2");
+    add_case(0, 0, 0, 64'sd1048576, 0, "a2 2^22 = R^2");
+    add_case(0, 0, 0, 64'sd1048575, 1, "a2 one inside R^2");
+    add_case(0, 0, r, 0, 0, "|a1| = R, a2 = 0");
+    add_case(0, 0, -r + 1, 0, 1, "|a1| = R - 1, a2 = 0");
+    add_case(0, 0, 64'sd3145728, 64'sd524288, 0, "|a1| R = R^2 + a2 2^22, a2 > 0");
+    add_case(0, 0, -64'sd3145727, 64'sd524288, 1, "|a1| one inside, a2 > 0");
+    add_case(0, 0, -64'sd1048576, -64'sd524288, 0, "|a1| R = R^2 + a2 2^22, a2 < 0");
+    add_case(0, 0, 64'sd1048575, -64'sd524288, 1, "|a1| one inside, a2 < 0");
+    run_cases(rand_bank());
+    end_test();
+  endtask
+
+  task automatic t_commit_random();
+    begin_test("random commits and rmax changes");
+    sym_mode = SYM_MIX;
+    for (int i = 0; i < 40; i++) begin
+      if (rnd(5) == 0) set_rmax(rand_rmax());
+      write_shadow(rand_edge_bank(longint'(mon_rmax)));
+      command_commit();
+      step(rnd(60));
+    end
+    wait_quiet(400);
+    end_test();
+  endtask
+
+  task automatic t_capture();
+    int seen;
+    begin_test("capture");
+    sym_mode = SYM_32;
+    for (int i = 0; i < 6; i++) begin
+      write_shadow(rand_bank());
+      seen = n_capture_done;
+      command_capture();
+      wait_quiet(200);
+      step();
+      if (n_capture_done != seen + 1) fail_msg("capture did not complete once");
+      if (regs_shadow !== md_a) fail_msg("shadow differs from bank A after capture");
+      if (i == 3) sym_mode = SYM_48;
+    end
+    end_test();
+  endtask
+
+  task automatic wait_snapshot(input int seen, input int timeout);
+    int guard;
+    guard = 0;
+    while ((n_snap_promote == seen) && (guard < timeout)) begin
+      step();
+      guard++;
+    end
+    if (guard >= timeout) fail_msg("no snapshot promotion");
+  endtask
+
+  task automatic t_snapshot();
+    int seen;
+    int guard;
+    longint t0;
+    begin_test("snapshot promotion");
+    sym_mode = SYM_32;
+    seq_state = PK_SEQ_DATA;
+    cfg_snap_en = 1;
+    cfg_snap_count = 0;
+    cfg_mse_shift = 4;
+    write_shadow(rand_edge_bank(longint'(mon_rmax)));
+    command_commit();
+    wait_quiet(200);
+    mse_mode = MSE_LOW;
+    seen = n_snap_promote;
+    t0 = cyc;
+    wait_snapshot(seen, 6000);
+    if (cyc - t0 < 64 * 32) fail_msg("promotion seen 64 decisions");
+    if (mon_good_mse !== seq_mse) fail_msg("GOOD_MSE is not the MSE of the promotion");
+    if (u_dut.mon_bank_g !== md_a) fail_msg("G is not the bank in use");
+
+    // A bad decision discards the candidate
+    cfg_snap_count = 100;
+    seen = n_snap_promote;
+    guard = 0;
+    while (!(md_c_full && (md_count >= 30)) && (guard < 8000)) begin
+      step();
+      guard++;
+    end
+    mse_mode = MSE_HIGH;
+    while (md_c_full && (guard < 8000)) begin
+      step();
+      guard++;
+    end
+    mse_mode = MSE_LOW;
+    step(2);
+    if (guard >= 8000) fail_msg("no candidate to discard");
+    if (u_dut.mon_snap_full || (n_snap_promote != seen)) fail_msg("candidate not discarded");
+    wait_snapshot(seen, 8000);
+    step(200);
+    end_test();
+  endtask
+
+  // With spacings of 16 and 48, a decision can fall between the one that
+  // reaches the count and the boundary that promotes. Make that decision bad.
+  task automatic t_snapshot_late_decision();
+    int seen;
+    int guard;
+    begin_test("snapshot with a bad decision after the count is reached");
+    sym_mode = SYM_SHORT;
+    cfg_snap_count = 0;
+    cfg_mse_shift = 0;
+    seq_lock = 1;
+    step(2);
+    seq_lock = 0;
+    for (int i = 0; i < 8; i++) begin
+      cfg_snap_count = 16'(4 + (i % 2));
+      mse_mode = MSE_LOW;
+      guard = 0;
+      while (!(md_c_full && (md_count >= longint'(cfg_snap_count))) && (guard < 4000)) begin
+        step();
+        guard++;
+      end
+      seen = n_snap_promote;
+      mse_mode = MSE_HIGH;
+      while ((n_snap_promote == seen) && md_c_full && (guard < 4000)) begin
+        step();
+        guard++;
+      end
+      if (guard >= 4000) fail_msg("no snapshot candidate reached its count");
+      else if (n_snap_promote == seen) fail_msg("candidate with a reached count was discarded");
+      step(2);
+    end
+    mse_mode = MSE_LOW;
+    cfg_mse_shift = 4;
+    sym_mode = SYM_32;
+    step(100);
+    end_test();
+  endtask
+
+  task automatic t_rollback_command();
+    bank_t good;
+    int seen;
+    begin_test("rollback by command");
+    if (!mon_snap_valid) fail_msg("no valid snapshot to start from");
+    good = u_dut.mon_bank_g;
+    mse_mode = MSE_LOW;
+    commit_expect(with_poles(rand_bank(), 0, 0, 0, 0), 1, "a bank to roll back from");
+    seen = n_rollback_done;
+    command_rollback();
+    wait_quiet(200);
+    if (n_rollback_done != seen + 1) fail_msg("rollback did not land once");
+    if (mon_bank_a !== good) fail_msg("bank A is not G after the rollback");
+
+    // Snapshots stay stopped until lock rises again
+    seen = n_snap_promote;
+    step(64 * 32 + 400);
+    if (u_dut.mon_snap_full) fail_msg("snapshot taken seen lock returned");
+    seq_lock = 1;
+    step(40);
+    seq_lock = 0;
+    wait_snapshot(seen, 6000);
+    end_test();
+  endtask
+
+  task automatic t_rollback_mse();
+    int seen;
+    begin_test("rollback by the MSE cause");
+    if (!mon_snap_valid) begin
+      mse_mode = MSE_LOW;
+      wait_snapshot(n_snap_promote, 6000);
+    end
+    commit_expect(with_poles(rand_bank(), 0, 0, 0, 0), 1, "a bank to roll back from");
+    seen = n_rollback_done;
+    pulse_seq_rollback();
+    if (!mon_rollback_pend) fail_msg("MSE cause did not arm a rollback");
+    wait_quiet(200);
+    if (n_rollback_done != seen + 1) fail_msg("MSE rollback did not land");
+
+    // Without a valid snapshot the cause is ignored
+    restart_for(20);
+    seq_state = PK_SEQ_DATA;
+    step(50);
+    if (mon_snap_valid) fail_msg("snapshot still valid after restart");
+    seen = n_rollback_done;
+    pulse_seq_rollback();
+    if (mon_rollback_pend) fail_msg("MSE cause armed without a valid snapshot");
+    step(200);
+    if (n_rollback_done != seen) fail_msg("rollback landed without a valid snapshot");
+    end_test();
+  endtask
+
+  task automatic get_snapshot();
+    if (!mon_snap_valid) begin
+      seq_lock = 1;
+      step(2);
+      seq_lock = 0;
+      mse_mode = MSE_LOW;
+      cfg_snap_count = 0;
+      wait_snapshot(n_snap_promote, 8000);
+    end
+  endtask
+
+  // With 32-cycle spacing from a pre strobe at p, the boundaries are
+  // p + 7, p + 39 and p + 71.
+  task automatic t_commit_meets_rollback();
+    longint p;
+    begin_test("commit and rollback at one boundary");
+    sym_mode = SYM_32;
+    get_snapshot();
+    write_shadow(with_poles(rand_bank(), 0, 0, 0, 0));
+    wait_quiet(200);
+    wait_cycle(at_pre + 40);
+    p = at_pre;
+    wait_cycle(p + 9);
+    regs_commit_req = 1;
+    step();
+    regs_commit_req = 0;
+    wait_cycle(p + 12);
+    regs_rollback_req = 1;
+    step();
+    regs_rollback_req = 0;
+    wait_quiet(200);
+    if (at_rollback != p + 40) fail_msg($sformatf("rollback result at p + %0d", at_rollback - p));
+    if (at_commit != p + 72) fail_msg($sformatf("commit result at p + %0d", at_commit - p));
+    end_test();
+  endtask
+
+  task automatic t_capture_meets_rollback();
+    longint p;
+    begin_test("capture and rollback at one boundary");
+    sym_mode = SYM_32;
+    get_snapshot();
+    commit_expect(with_poles(rand_bank(), 0, 0, 0, 0), 1, "a bank to roll back from");
+    write_shadow(rand_bank());
+    wait_cycle(at_pre + 40);
+    p = at_pre;
+    wait_cycle(p + 12);
+    regs_capture_req = 1;
+    step();
+    regs_capture_req = 0;
+    wait_cycle(p + 14);
+    regs_rollback_req = 1;
+    step();
+    regs_rollback_req = 0;
+    wait_quiet(200);
+    step();
+    if ((at_rollback != p + 40) || (at_capture != p + 40))
+      fail_msg("capture and rollback did not land at the same boundary");
+    if (regs_shadow !== u_dut.mon_bank_g) fail_msg("capture did not see the restored bank");
+    end_test();
+  endtask
+
+  task automatic t_restart_pending();
+    longint t;
+    int seen;
+    begin_test("restart with pending requests");
+
+    // Commit resolves at the edge ending t + 8
+    sym_mode = SYM_OFF;
+    step(50);
+    write_shadow(rand_edge_bank(longint'(mon_rmax)));
+    t = cyc;
+    regs_commit_req = 1;
+    step();
+    regs_commit_req = 0;
+    dp_restart = 1;
+    step(30);
+    dp_restart = 0;
+    if (at_commit != t + 9)
+      fail_msg($sformatf("commit result in restart at t + %0d", at_commit - t));
+
+    // Capture pending when restart begins resolves at once
+    t = cyc;
+    regs_capture_req = 1;
+    step();
+    regs_capture_req = 0;
+    step(10);
+    if (!mon_capture_pend) fail_msg("capture resolved without a boundary");
+    dp_restart = 1;
+    step(5);
+    dp_restart = 0;
+    if (at_capture != t + 12) fail_msg($sformatf("capture result at t + %0d", at_capture - t));
+
+    // Capture requested in restart resolves at the edge ending t + 1
+    dp_restart = 1;
+    step(3);
+    t = cyc;
+    regs_capture_req = 1;
+    step();
+    regs_capture_req = 0;
+    step(5);
+    dp_restart = 0;
+    if (at_capture != t + 2) fail_msg($sformatf("capture in restart at t + %0d", at_capture - t));
+
+    // An armed rollback is discarded
+    seq_state = PK_SEQ_DATA;
+    sym_mode  = SYM_32;
+    get_snapshot();
+    sym_mode = SYM_OFF;
+    step(50);
+    seen = n_rollback_done;
+    command_rollback();
+    if (!mon_rollback_pend) fail_msg("rollback not armed");
+    dp_restart = 1;
+    step(10);
+    dp_restart = 0;
+    if (mon_rollback_pend) fail_msg("restart kept the armed rollback");
+    if (n_rollback_done != seen) fail_msg("rollback landed in restart");
+
+    // An rmax change completes in restart
+    seen = n_rmax_done;
+    write_rmax(rand_rmax());
+    dp_restart = 1;
+    step(100);
+    dp_restart = 0;
+    if (n_rmax_done != seen + 1) fail_msg("rmax change did not complete in restart");
+    seq_state = PK_SEQ_DATA;
+    sym_mode  = SYM_32;
+    step(100);
+    end_test();
+  endtask
+
+  task automatic t_spacing();
+    begin_test("16, 32 and 48 cycle spacing");
+    for (int m = 0; m < 3; m++) begin
+      sym_mode = (m == 0) ? SYM_SHORT : ((m == 1) ? SYM_48 : SYM_MIX);
+      for (int i = 0; i < 8; i++) begin
+        write_shadow(rand_edge_bank(longint'(mon_rmax)));
+        if (rnd(2) != 0) command_commit();
+        else command_capture();
+        step(rnd(40));
+        regs_ffe_mask = $urandom();
+        regs_dfe_mask = 16'($urandom());
+        regs_tail_cfg = $urandom();
+        step(rnd(40));
+      end
+      wait_quiet(400);
+    end
+    end_test();
+  endtask
+
+  task automatic t_rmax_projection();
+    int seen;
+    logic [RMAX_W-1:0] next_rmax;
+    begin_test("rmax change with projection");
+    sym_mode = SYM_32;
+    mse_mode = MSE_LOW;
+    for (int i = 0; i < 36; i++) begin
+      get_snapshot();
+      set_rmax(RMAX_W'(rand_span(64'sh30_0000, longint'(PK_RMAX_MAX))));
+      if (i % 2 == 0) write_shadow(corner_bank(longint'(mon_rmax)));
+      else write_shadow(rand_edge_bank(longint'(mon_rmax)));
+      command_commit();
+      wait_quiet(400);
+      seen = n_rmax_done;
+      next_rmax = RMAX_W'(rand_span(longint'(RMAX_MIN), longint'(mon_rmax)));
+      write_rmax(next_rmax);
+      case (i % 3)
+        0: command_rollback();
+        1: begin
+          step(38 + rnd(8));
+          command_capture();
+        end
+        default: step(rnd(20));
+      endcase
+      wait_rmax_done(seen);
+      wait_quiet(400);
+      step();
+      if ((i % 3 == 1) && (at_capture == at_rmax) && (regs_shadow !== md_a))
+        fail_msg("capture at the rmax boundary missed the projected bank");
+    end
+    end_test();
+  endtask
+
+  // In restart the change lands as soon as its copies are ready, so stale
+  // copies would reach bank A here.
+  task automatic t_rmax_restart();
+    int seen;
+    begin_test("rmax change in restart");
+    sym_mode = SYM_32;
+    for (int i = 0; i < 12; i++) begin
+      set_rmax(RMAX_W'(rand_span(64'sh30_0000, longint'(PK_RMAX_MAX))));
+      write_shadow(corner_bank(longint'(mon_rmax)));
+      command_commit();
+      wait_quiet(400);
+      dp_restart = 1;
+      step(rnd(4));
+      seen = n_rmax_done;
+      write_rmax(RMAX_W'(rand_span(longint'(RMAX_MIN), longint'(mon_rmax))));
+      wait_rmax_done(seen);
+      step(rnd(10));
+      dp_restart = 0;
+      seq_state  = PK_SEQ_DATA;
+      step(40);
+    end
+    end_test();
+  endtask
+
+  task automatic t_masks();
+    logic [31:0] held;
+    longint p;
+    begin_test("datapath configuration at boundaries");
+    sym_mode = SYM_32;
+    for (int i = 0; i < 20; i++) begin
+      p = at_pre;
+      while (at_pre == p) step();
+      p = at_pre;
+      wait_cycle(p + 8 + longint'(rnd(20)));
+      held = mon_ffe_mask;
+      regs_ffe_mask = $urandom();
+      regs_dfe_mask = 16'($urandom());
+      regs_tail_cfg = $urandom();
+      wait_cycle(p + 39);
+      if (mon_ffe_mask !== held) fail_msg("FFE mask changed away from a boundary");
+      step();
+      if (mon_ffe_mask !== regs_ffe_mask) fail_msg("FFE mask not applied at the boundary");
+    end
+    dp_restart = 1;
+    regs_ffe_mask = $urandom();
+    step(3);
+    if (mon_ffe_mask !== regs_ffe_mask) fail_msg("mask not applied in restart");
+    dp_restart = 0;
+    step(50);
+    end_test();
+  endtask
+
+  task automatic t_soak();
+    int restart_left;
+    int unsigned choice;
+    begin_test("random soak");
+    sym_mode = SYM_MIX;
+    restart_left = 0;
+    for (int i = 0; i < SOAK_CYCLES; i++) begin
+      if (restart_left > 0) begin
+        restart_left--;
+        if (restart_left == 0) begin
+          dp_restart = 0;
+          seq_state  = PK_SEQ_DATA;
+        end
+      end else if (rnd(4000) == 0) begin
+        restart_left = 5 + rnd(40);
+        dp_restart = 1;
+        seq_state = PK_SEQ_IDLE;
+        seq_lock = 0;
+      end
+
+      if (rnd(300) == 0) seq_rollback_req = 1;
+      if (rnd(700) == 0) seq_lock = !seq_lock;
+      if (rnd(3000) == 0) seq_state = (rnd(4) == 0) ? PK_SEQ_TRAIN : PK_SEQ_DATA;
+      if (rnd(5000) == 0) cfg_snap_en = !cfg_snap_en;
+      if (rnd(2000) == 0) mse_mode = (rnd(3) == 0) ? MSE_RANDOM : MSE_MOSTLY_LOW;
+
+      // One register access at most every other cycle
+      if (((i % 2) == 0) && (rnd(6) == 0)) begin
+        choice = rnd(10);
+        case (choice)
+          0, 1, 2: begin
+            if (!mon_commit_pend && !mon_capture_pend) begin
+              shadow_wr_value = (rnd(2) != 0) ? rand_edge_bank(longint'(mon_rmax)) :
+                  rand_edge_bank(longint'(rand_rmax()));
+              shadow_wr = 1;
+            end
+          end
+          3, 4: if (!mon_commit_pend && !mon_capture_pend && !mon_rmax_pend) regs_commit_req = 1;
+          5: if (!mon_commit_pend && !mon_capture_pend) regs_capture_req = 1;
+          6: if (mon_snap_valid) regs_rollback_req = 1;
+          7: begin
+            if (!mon_commit_pend && !mon_rmax_pend) begin
+              regs_rmax = rand_rmax();
+              regs_rmax_wr = 1;
+            end
+          end
+          8: begin
+            regs_ffe_mask = $urandom();
+            regs_dfe_mask = 16'($urandom());
+            regs_tail_cfg = $urandom();
+          end
+          default: begin
+            cfg_thr_snap   = 24'h00_1000 + 24'(rnd(32'h2000));
+            cfg_snap_count = 16'(rnd(200));
+            cfg_mse_shift  = 4'(rnd(4));
+          end
+        endcase
+      end
+      step();
+      shadow_wr = 0;
+      regs_commit_req = 0;
+      regs_capture_req = 0;
+      regs_rollback_req = 0;
+      regs_rmax_wr = 0;
+      seq_rollback_req = 0;
+    end
+    dp_restart = 0;
+    seq_state  = PK_SEQ_DATA;
+    wait_quiet(600);
+    end_test();
+  endtask
+
+  task automatic t_checker();
+    $display(
+        "coverage bq%0d: %0d commits, %0d refused, %0d captures, %0d rollbacks, %0d rmax changes",
+        BIQUAD_ENABLE, n_commit_done, n_commit_refused, n_capture_done, n_rollback_done,
+        n_rmax_done);
+    $display(
+        "coverage bq%0d: %0d projected A, %0d zeroed A, %0d rmax after a bank load, %0d capture with rmax, %0d commits after a rollback, %0d short spacings, %0d promotions, %0d decisions after the count",
+        BIQUAD_ENABLE, cov_projected, cov_zeroed, cov_moved, cov_capture_rmax, cov_commit_waits,
+        cov_short, cov_promotions, cov_late);
+    begin_test("bound checker");
+    if ((u_dut.u_chk.chk_errors != 0) || (u_dut.u_chk.chk_imm_errors != 0))
+      fail_msg($sformatf(
+               "%0d checker assertions and %0d one-expression forms failed",
+               u_dut.u_chk.chk_errors,
+               u_dut.u_chk.chk_imm_errors
+               ));
+    end_test();
+  endtask
+
+  initial begin
+    finished = 0;
+    passed = 0;
+    failed = 0;
+    rst_n = 0;
+    defaults();
+    regs_shadow = '0;
+    seq_mse = MSE_RESET;
+    seq_mse_valid = 0;
+    tr_sym_pre = 0;
+    void'($urandom(SEED));
+    step();
+    t_reset();
+    t_edges_max();
+    t_edges_half();
+    t_commit_random();
+    t_capture();
+    t_snapshot();
+    t_snapshot_late_decision();
+    t_rollback_command();
+    t_rollback_mse();
+    t_commit_meets_rollback();
+    t_capture_meets_rollback();
+    t_restart_pending();
+    t_spacing();
+    t_rmax_projection();
+    t_rmax_restart();
+    t_masks();
+    t_soak();
+    t_checker();
+    finished = 1;
+  end
+
+endmodule
