@@ -17,7 +17,7 @@ DATA = [
     (r"<<<", "<<"),
     (r"(?<![*/])\*(?![*/])", "&"),
 ]
-SKIP = re.compile(r"^\s*(for \(|//|/\*|`|localparam|parameter|input|output|wire|reg|integer|genvar|assert|\$)")
+SKIP = re.compile(r"^\s*(always|for \(|//|/\*|`|localparam|parameter|input|output|wire|reg|integer|genvar|assert|\$)")
 
 
 def masked(text):
