@@ -538,7 +538,12 @@ latest decision and T = THR_SNAP.
   discarded.
 * When the count reaches max(SNAP_COUNT, 4 * 2^m), with m = MSE_CFG.SHIFT, G
   takes C at the next boundary, the MSE then in force is saved with it (register
-  GOOD_MSE), STATUS.SNAP_VALID is set and C is emptied.
+  GOOD_MSE), STATUS.SNAP_VALID is set and C is emptied. Decisions between the
+  count being reached and that boundary are not looked at.
+* While snapshots are not running, C and its count are held. Only a rollback
+  that lands or a restart discards C.
+* At the boundary of an rmax change, C and G take the projected copies, so no
+  snapshot can hold poles outside the rmax in force.
 
 Rollback
 ~~~~~~~~
@@ -896,7 +901,8 @@ The restart clears the strobe grids and watchdogs, the interpolant numbering,
 every datapath pipeline, the FFE buffer, the DFE history, the tail states, the
 BLW estimate, the AGC power detector, the MSE (to 2^22 - 1), the sequencer
 (to IDLE), the PRBS generator, lock, the hold, STATUS.ARMED, the relock and
-rollback counts, C and STATUS.SNAP_VALID, and any armed rollback.
+rollback counts, C and STATUS.SNAP_VALID, the stop of snapshots after a
+rollback, and any armed rollback.
 
 It keeps every register of the map, the AGC gain, the banks A, P, S and G (G
 invalid), the counters and the alarm causes.
@@ -1184,7 +1190,8 @@ Accesses that meet
 ~~~~~~~~~~~~~~~~~~
 
 * A write of FFE_MASK, DFE_MASK or TAIL_CFG is applied to the datapath at the
-  next boundary, or at once during restart. A read returns the written value at
+  first boundary whose last window cycle is t + 1 or later (t being its access
+  phase), or at once during restart. A read returns the written value at
   once. Every other configuration register takes effect in the cycle after its
   write.
 * A write of AGC_GAIN outside restart races the gain integrator. The written
