@@ -23,7 +23,7 @@ pick() {
   candidates "$kind" "$@" | shuf -n "$n" --random-source=<(seed_src "$kind")
 }
 
-next_id=$(( $(grep -c "^M" "$table" || true) + 1 ))
+next_id=$(( $(grep -o "^M[0-9]*" "$table" | tr -d M | sort -n | tail -1 | sed "s/^0*//" | grep . || echo 0) + 1 ))
 {
   pick control "$n_ctl" "$@" | sed 's/^/control\t/'
   pick data "$n_dat" "$@" | sed 's/^/data\t/'
