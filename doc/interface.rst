@@ -621,8 +621,13 @@ where the new P_agc is used and s is the AGC gear shift: AGC_GEAR.SH0 for the
 first AGC_GEAR.LEN0 * 16 samples after the sequencer enters AGC, AGC_GEAR.SH1
 after. The gain is frozen (A_agc unchanged, P_agc still updated) in IDLE and
 FAIL, in DATA unless CTRL.AGC_TRACK is set, and always while CTRL.AGC_FREEZE is
-set. A write of AGC_GAIN sets A_agc = value * 2^8 and is used from the next
-sample that enters the multiplier.
+set. A write of AGC_GAIN sets A_agc = value * 2^8. A sample whose strobe is
+at least one cycle after the access phase of the write uses the written gain,
+and the integrator continues from it. Writes of AGC_GAIN, CTRL.AGC_FREEZE and
+CTRL.AGC_TRACK outside restart take effect within 16 cycles, but which sample
+they reach first is not specified. A bit-exact comparison therefore makes
+these writes during restart. The gain integrator of a sample follows the
+sequencer state that is in force 9 cycles after the sample's strobe.
 
 The BLW estimate is updated once per symbol, with the loop error e_k of the
 decision (S24F16), when CTRL.BLW_EN is set:
