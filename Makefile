@@ -20,6 +20,7 @@ BUILDS := 0_0_1 0_0_0
 all: lint elab test
 
 include $(wildcard dv/mk/*.mk)
+include syn/synth.mk
 
 # LINT
 lint: $(addprefix lint_,$(BUILDS))

@@ -1,26 +1,23 @@
 #!/usr/bin/env bash
 # Applies each mutant of mutants.tsv to a copy of the tree and runs its test; a mutant must fail it.
-# Usage: dv/mutants/run.sh [ID...]
+# Usage: dv/mutants/run.sh [ID...]   (MUTANT_JOBS copies run at once)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
 work=${BUILD:-build}/mutants
+jobs=${MUTANT_JOBS:-4}
 mkdir -p "$work"
-killed=0 survived=0 broken=0
 
-while IFS=$'\t' read -r id unit kind file line old new test; do
-  [ "$id" = id ] && continue
-  [[ "$id" == \#* ]] && continue
-  [ $# -gt 0 ] && [[ " $* " != *" $id "* ]] && continue
-  copy=$work/$id
+run_one() {
+  local id=$1 unit=$2 kind=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local copy=$work/$id log=$work/$id.log actual status
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy"
   actual=$(sed -n "${line}p" "$copy/$file" | sed 's/^\s*//')
   if [ "$actual" != "$old" ]; then
-    echo "$id: line $file:$line no longer holds the drawn text"
-    broken=$((broken + 1))
-    continue
+    echo "$id $unit $kind LINE GONE, not run ($file:$line)"
+    return
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
@@ -29,23 +26,35 @@ lines = open(path).read().split("\n")
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
-  (cd "$copy" && timeout 900 make --no-print-directory "$test" > "$root/$work/$id.log" 2>&1)
+  (cd "$copy" && timeout 900 make --no-print-directory JOBS=1 "$test" > "$root/$log" 2>&1)
   status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id $unit $kind SURVIVED ($test)"
-    survived=$((survived + 1))
-  elif [ "$status" -eq 124 ] || grep -qE "Exiting due to|No such file|command not found" "$work/$id.log"; then
+  elif [ "$status" -eq 124 ] || grep -qE "Exiting due to|No such file|command not found" "$log"; then
     echo "$id $unit $kind BUILD ERROR or TIME-OUT, not a kill ($test)"
-    broken=$((broken + 1))
-  elif grep -qE "[0-9]+ passed, [1-9][0-9]* failed|Assertion failed|watchdog|FAIL" "$work/$id.log"; then
+  elif grep -qE "[0-9]+ passed, [1-9][0-9]* failed|Assertion failed|watchdog|FAIL" "$log"; then
     echo "$id $unit $kind killed ($test)"
-    killed=$((killed + 1))
   else
-    echo "$id $unit $kind NO VERDICT, see $work/$id.log"
-    broken=$((broken + 1))
+    echo "$id $unit $kind NO VERDICT, see $log"
   fi
-  rm -rf "$copy/build"
-done < dv/mutants/mutants.tsv
+  rm -rf "$copy"
+}
 
-echo "mutants: $killed killed, $survived survived, $broken not run"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+results=$work/results.txt
+: > "$results"
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [ "$id" = id ] && continue
+  [[ "$id" == \#* ]] && continue
+  [ $# -gt 0 ] && [[ " $* " != *" $id "* ]] && continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" "$test" >> "$results" &
+done < dv/mutants/mutants.tsv
+wait
+
+sort "$results"
+killed=$(grep -c " killed " "$results")
+total=$(grep -c . "$results")
+echo "mutants: $killed killed of $total"
+[ "$killed" -eq "$total" ] && [ "$total" -gt 0 ]
