@@ -481,7 +481,11 @@ A write of CMD.CAPTURE makes S take A at the first boundary whose last window
 cycle is t + 1 or later, after any rollback at that boundary.
 EVENT.CAPTURE_DONE is then set.
 
-From the request to its resolution, STATUS.COMMIT_PEND (STATUS.CAPTURE_PEND) is
+A request resolves at its boundary edge, and A, P and the datapath see the
+result from the next cycle. Software sees it one cycle later: the request
+stays pending through the cycle after the edge, and its EVENT bit and, for a
+capture, the new contents of S are visible from the second cycle after the
+edge. While a request is pending, STATUS.COMMIT_PEND (STATUS.CAPTURE_PEND) is
 set, and these accesses get PSLVERR and change nothing: a write to S, a second
 CMD.COMMIT, a CMD.CAPTURE, and during a capture also every read of S. Reads of
 S during a commit return S, which is the set under test. The request itself
@@ -936,8 +940,9 @@ phase (psel and penable high). PSLVERR is given, with no state change, for:
 * a write to a read-only register;
 * the cases under "Commit and capture", "rmax change" and "Rollback";
 * a write of CURSOR while restart is not set;
-* a write of MSE_CFG.SHIFT outside 4 to 8, and a write of RMAX outside its range;
-* a write of CMD with other than exactly one bit set.
+* a write of MSE_CFG.SHIFT outside 4 to 8, and a write of RMAX outside its range
+  (a write with any bit above bit 21 set is outside it);
+* a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK.
 
 Reads of write-only bits return zero. Fields not listed read as zero and
 ignore writes.
@@ -1158,7 +1163,7 @@ ignore writes.
    * - 0x104
      - SNR
      - RO
-     - 0
+     - 0xFB4C
      - [15:0] S16F8 dB
    * - 0x108
      - GOOD_MSE
@@ -1180,6 +1185,12 @@ ignore writes.
      - RW
      - 0
      - echo coefficient h[p][j] at 0x400 + 4 (96 p + j), [15:0], EC_ENABLE = 1 only
+
+Status values follow their events within 8 cycles: MSE, SNR, GOOD_MSE,
+BLW_EST, AGC_GAIN, the counters, the alarm causes, the EVENT bits and the
+STATUS bits other than the pending and restart bits. The lock and alarm ports
+follow within the same 8 cycles. SNR is always the function of the current MSE,
+so it reads 0xFB4C after reset and restart.
 
 Counters, in order from 0x140: ADC_SPACING, ADC_MISSING, TX_SPACING,
 TX_MISSING, SAT_LC, SAT_FFE, SAT_DFE, SAT_TAIL, SAT_EC, SAT_TR, SAT_ADAPT,

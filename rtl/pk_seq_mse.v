@@ -36,6 +36,7 @@ module pk_seq_mse (
   localparam signed [POS_W:0] POS_UNITY = 16;  // leading one of 1.0 in U24F16
   localparam [POS_W-1:0] INIT_POS = 21;  // leading one and fraction of MSE_INIT
   localparam [FRAC_W-1:0] INIT_FRAC = 15;
+  localparam [PK_SNR_W-1:0] SNR_INIT = 16'hFB4C;  // SNR of the MSE reset value
 
   // SQUARED ERROR
   wire signed [PK_SOFT_W-1:0] err = dec_error;
@@ -159,7 +160,7 @@ module pk_seq_mse (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_snr <= {PK_SNR_W{1'b0}};
+      seq_snr <= SNR_INIT;
     end else begin
       seq_snr <= snr_zero_s1 ? SNR_ZERO : snr_db;
     end

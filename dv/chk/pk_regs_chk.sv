@@ -180,7 +180,8 @@ module pk_regs_chk (
   };
 
   always_ff @(posedge clk) begin
-    setup_q <= psel && !penable;
+    // An access phase held by pready low, as in reset, counts as the setup of its completion.
+    setup_q <= psel && (!penable || !pready);
     bus_request_q <= bus_request;
     cfg_wide_q <= cfg_wide;
     cfg_narrow_q <= cfg_narrow;

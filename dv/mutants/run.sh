@@ -14,9 +14,12 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy"
-  actual=$(sed -n "${line}p" "$copy/$file" | sed 's/^\s*//')
-  if [ "$actual" != "$old" ]; then
-    echo "$id $unit $kind LINE GONE, not run ($file:$line)"
+  # Edits above a drawn line move it, so the nearest line with the drawn text is taken.
+  line=$(awk -v want="$old" -v at="$line" '{ sub(/^[ \t]+/, "") } $0 == want {
+      d = NR - at; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+      END { print best }' "$copy/$file")
+  if [ -z "$line" ]; then
+    echo "$id $unit $kind LINE GONE, not run ($file)"
     return
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
