@@ -482,7 +482,8 @@ cycle is t + 1 or later, after any rollback at that boundary.
 EVENT.CAPTURE_DONE is then set.
 
 A request resolves at its boundary edge, and A, P and the datapath see the
-result from the next cycle. Software sees it one cycle later: the request
+result from the next cycle. Software sees it one cycle later, for commits,
+captures, rollbacks and rmax changes alike: the request
 stays pending through the cycle after the edge, and its EVENT bit and, for a
 capture, the new contents of S are visible from the second cycle after the
 edge. While a request is pending, STATUS.COMMIT_PEND (STATUS.CAPTURE_PEND) is
@@ -922,7 +923,8 @@ Bank events therefore complete as soon as their own work is done: a commit
 resolves at the clock edge that ends cycle t + 8 and a capture at the edge that
 ends cycle t + 1 (t being the access phase of the request), and an rmax change
 once its projections are done. A request pending when restart begins resolves
-by the same rule, counted from its own access phase. Writes of CURSOR are
+by the same rule, counted from its own access phase, or at the edge that ends
+the first restart cycle if that time has already passed. Writes of CURSOR are
 allowed only while restart is set, and they apply at once.
 
 In the first cycle after restart ends, an ADC strobe is taken and fixes the
