@@ -1,0 +1,369 @@
+`timescale 1ns / 1ps
+
+module pk_tb_top;
+  import pk_ref_pkg::*;
+
+`ifndef PK_BIQUAD_ENABLE
+  `define PK_BIQUAD_ENABLE 1
+`endif
+  localparam int BIQUAD = `PK_BIQUAD_ENABLE;
+  localparam int LEN_WINDOW = 8;  // cycles of tolerance for registers without a fixed event cycle
+
+  // CLOCK AND CYCLE COUNT
+  logic clk = 0;
+  always #1.5 clk = ~clk;
+
+  longint cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // DUT PORTS
+  logic        rst_n = 0;
+  logic        tb_rst_n = 0;
+  wire         adc_strobe;
+  wire  [11:0] adc_sample;
+  wire         tx_strobe;
+  wire  [ 2:0] tx_symbol;
+  wire         psel;
+  wire         penable;
+  wire         pwrite;
+  wire  [11:0] paddr;
+  wire  [31:0] pwdata;
+  wire  [ 3:0] pstrb;
+  wire  [ 2:0] pprot;
+  wire  [31:0] prdata;
+  wire         pready;
+  wire         pslverr;
+  wire         dec_strobe;
+  wire  [ 2:0] dec_symbol;
+  wire  [11:0] dec_soft;
+  wire  [11:0] dec_error;
+  wire         lock;
+  wire         alarm;
+
+  pk_dfe_top #(
+      .EC_ENABLE(0),
+      .TR_ENABLE(0),
+      .BIQUAD_ENABLE(BIQUAD)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_strobe(adc_strobe),
+      .adc_sample(adc_sample),
+      .tx_strobe(tx_strobe),
+      .tx_symbol(tx_symbol),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .dec_strobe(dec_strobe),
+      .dec_symbol(dec_symbol),
+      .dec_soft(dec_soft),
+      .dec_error(dec_error),
+      .lock(lock),
+      .alarm(alarm)
+  );
+
+  // SAMPLE SOURCE
+  wire        src_strobe;
+  wire [11:0] src_sample;
+
+  pk_channel_bfm u_src (
+      .clk(clk),
+      .rst_n(tb_rst_n),
+      .adc_strobe(src_strobe),
+      .adc_sample(src_sample),
+      .tx_strobe_in(tx_strobe),
+      .tx_symbol_in(tx_symbol)
+  );
+
+  // STROBE FAULTS
+  // Requests from the tests reach the ADC port from the next rising edge, so the model and the
+  // DUT always see the same strobes.
+  bit adc_stop = 0;  // drop every source strobe
+  int adc_drop = 0;  // source strobes to drop, added up over the test
+  longint adc_extra_at = -1;  // cycle of one extra strobe, in the future when set
+  bit [11:0] adc_extra_value = 0;
+  bit stop_q = 0;
+  int drop_seen = 0;
+  int drop_left = 0;
+  wire adc_extra_now = (adc_extra_at == cyc);
+  wire src_pass = src_strobe && !stop_q && (drop_left == 0);
+
+  assign adc_strobe = src_pass || adc_extra_now;
+  assign adc_sample = adc_extra_now ? adc_extra_value : src_sample;
+
+  always @(posedge clk) begin
+    int left;
+    left = drop_left;
+    if (src_strobe && !stop_q && left > 0) left--;
+    left += adc_drop - drop_seen;
+    drop_seen = adc_drop;
+    drop_left <= left;
+    stop_q <= adc_stop;
+  end
+
+  // BUS AND TRANSMIT BFMS
+  pk_apb_bfm u_apb (
+      .clk(clk),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  pk_tx_bfm u_tx (
+      .clk(clk),
+      .tx_strobe(tx_strobe),
+      .tx_symbol(tx_symbol)
+  );
+
+  // REFERENCE MODEL AND SCOREBOARD
+  pk_ref_model model;
+  string test_name = "";
+  int errors = 0;
+  int max_messages = 30;
+  longint n_dec_checked = 0;
+  longint n_reads_checked = 0;
+  longint n_lat_checked = 0;
+  longint max_cycles = 4_000_000;
+  bit [2:0] rst_hist = 3'b000;
+  bit in_reset;
+  bit hold_valid = 0;
+  bit [2:0] held_symbol;
+  bit [11:0] held_soft;
+  bit [11:0] held_error;
+  bit strict_reads = 0;
+  bit trace = 0;
+
+  typedef struct {
+    longint c;
+    int id;
+    bit [31:0] value;
+    bit [11:0] addr;
+  } len_read_t;
+  len_read_t len_q[$];
+  bit port_lock[64];
+  bit port_alarm[64];
+  longint port_cyc[64];
+
+  function void fail(string msg);
+    errors++;
+    if (errors <= max_messages) $display("[tb] cycle %0d ERROR %s", cyc, msg);
+    if (errors == max_messages) $display("[tb] further errors are counted only");
+  endfunction
+
+  // LATENCY CHECKER
+  bit lat_grid = 0;
+  longint lat_g0;
+  int lat_count = 0;
+  int lat_cursor = 0;
+  int cursor_reg = 0;
+
+  function int first_symbol(int k_cursor);
+    return (k_cursor <= 1) ? 0 : k_cursor / 2;
+  endfunction
+
+  always @(negedge clk) begin
+    pk_in_t in;
+    pk_out_t o;
+    bit access;
+    bit [31:0] mask;
+    int k;
+    longint t_cursor;
+    longint t;
+    len_read_t r;
+    rst_hist = {rst_hist[1:0], rst_n};
+    in_reset = (rst_hist != 3'b111);
+    access = psel && penable && pready;
+    if (!in_reset && psel && penable && !pready) fail("pready low outside reset");
+    in = '0;
+    in.in_reset = in_reset;
+    in.adc_strobe = adc_strobe;
+    in.adc_sample = adc_sample;
+    in.tx_strobe = tx_strobe;
+    in.tx_symbol = tx_symbol;
+    in.apb_access = access && !in_reset;
+    in.apb_write = pwrite;
+    in.apb_addr = paddr;
+    in.apb_wdata = pwdata;
+    in.apb_strb = pstrb;
+    model.step(cyc, in, o);
+
+    if (in_reset) begin
+      if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== 32'd0)
+        fail($sformatf("APB outputs not low in reset: pready %b pslverr %b prdata %h", pready,
+                       pslverr, prdata));
+      if (dec_strobe !== 1'b0 || dec_symbol !== 3'd0 || dec_soft !== 12'd0 || dec_error !== 12'd0)
+        fail("decision outputs not low in reset");
+      if (lock !== 1'b0 || alarm !== 1'b0) fail("lock or alarm not low in reset");
+      hold_valid = 0;
+      lat_grid = 0;
+      lat_count = 0;
+      cursor_reg = 0;
+    end else begin
+      if (pready !== 1'b1) fail("pready not high outside reset");
+
+      // APB
+      if (access && trace)
+        $display("[trace] %0d %s 0x%03h wdata %08h | dut err %b rdata %08h | model err %b rdata %08h",
+                 cyc, pwrite ? "W" : "R", paddr, pwdata, pslverr, prdata, o.apb_err, o.apb_rdata);
+      if (access) begin
+        if (pwrite && !pslverr && paddr[11:2] == (R_CURSOR >> 2)) cursor_reg = int'(pwdata[4:0]);
+        if (pslverr !== o.apb_err)
+          fail($sformatf("%s 0x%03h: pslverr %b, model %b", pwrite ? "write" : "read", paddr,
+                         pslverr, o.apb_err));
+        else if (!pwrite && !o.apb_err) begin
+          mask = strict_reads ? 32'hFFFF_FFFF : o.apb_exact;
+          n_reads_checked++;
+          if ((prdata & mask) !== (o.apb_rdata & mask))
+            fail($sformatf("read 0x%03h: 0x%08h, model 0x%08h (compared bits %08h)", paddr,
+                           prdata, o.apb_rdata, mask));
+          if (!strict_reads && o.apb_len_id >= 0) begin
+            r.c = cyc;
+            r.id = o.apb_len_id;
+            r.value = prdata;
+            r.addr = paddr;
+            len_q.push_back(r);
+          end
+        end
+      end
+      if (!(access && !pwrite) && prdata !== 32'd0)
+        fail($sformatf("prdata 0x%08h outside a read access", prdata));
+
+      // DECISIONS
+      if (dec_strobe !== o.dec_strobe) begin
+        fail($sformatf("dec_strobe %b, model %b", dec_strobe, o.dec_strobe));
+      end else if (dec_strobe) begin
+        n_dec_checked++;
+        if (dec_symbol !== o.dec_symbol || dec_soft !== o.dec_soft || dec_error !== o.dec_error)
+          fail($sformatf(
+               "decision %0d: symbol %0d soft %0d error %0d, model symbol %0d soft %0d error %0d",
+               n_dec_checked, dec_symbol, $signed(dec_soft), $signed(dec_error), o.dec_symbol,
+               $signed(o.dec_soft), $signed(o.dec_error)));
+      end
+      if (dec_strobe === 1'b1) begin
+        hold_valid = 1;
+        held_symbol = dec_symbol;
+        held_soft = dec_soft;
+        held_error = dec_error;
+      end else if (o.restart) begin
+        hold_valid = 0;
+      end else if (hold_valid) begin
+        if (dec_symbol !== held_symbol || dec_soft !== held_soft || dec_error !== held_error)
+          fail("decision outputs changed without dec_strobe");
+      end
+
+      // LATENCY
+      if (o.restart) begin
+        lat_grid = 0;
+        lat_count = 0;
+      end else begin
+        if (!lat_grid && adc_strobe) begin
+          lat_grid = 1;
+          lat_g0 = cyc;
+          lat_cursor = cursor_reg;
+        end
+        if (dec_strobe === 1'b1) begin
+          if (!lat_grid) fail("dec_strobe before the first ADC sample");
+          else begin
+            k = first_symbol(lat_cursor) + lat_count;
+            t_cursor = lat_g0 + 16 * (2 * k + 1 - lat_cursor);
+            lat_count++;
+            n_lat_checked++;
+            if (cyc - t_cursor - 16 * lat_cursor != LAT)
+              fail($sformatf("latency of symbol %0d is %0d, cursor %0d", k,
+                             cyc - t_cursor - 16 * lat_cursor, lat_cursor));
+          end
+        end
+      end
+    end
+
+    // LOCK AND ALARM, compared within the tolerance window
+    port_lock[cyc%64] = lock;
+    port_alarm[cyc%64] = alarm;
+    port_cyc[cyc%64] = cyc;
+    if ($isunknown(lock) || $isunknown(alarm)) fail("lock or alarm unknown");
+    if (cyc >= 2 * LEN_WINDOW) begin
+      t = cyc - LEN_WINDOW;
+      if (port_cyc[t%64] == t) begin
+        if (!model.hist_port(0, port_lock[t%64], t - LEN_WINDOW, t + LEN_WINDOW))
+          fail($sformatf("lock %b in cycle %0d, model differs around it", port_lock[t%64], t));
+        if (!model.hist_port(1, port_alarm[t%64], t - LEN_WINDOW, t + LEN_WINDOW))
+          fail($sformatf("alarm %b in cycle %0d, model differs around it", port_alarm[t%64], t));
+      end
+    end
+    while (len_q.size() > 0 && len_q[0].c + LEN_WINDOW <= cyc) begin
+      r = len_q.pop_front();
+      if (!model.hist_match(r.id, r.value, r.c - LEN_WINDOW, r.c + LEN_WINDOW))
+        fail($sformatf("read 0x%03h in cycle %0d: 0x%08h, model 0x%08h then", r.addr, r.c,
+                       r.value, model.hist_val[r.c%HIST][r.id]));
+    end
+
+    if (cyc > max_cycles) begin
+      fail($sformatf("cycle limit %0d reached", max_cycles));
+      finish_test();
+    end
+  end
+
+  // TEST END
+  longint min_decisions = 0;
+
+  task automatic finish_test();
+    repeat (LEN_WINDOW + 2) @(negedge clk);
+    errors += u_apb.errors;
+    if (n_dec_checked < min_decisions) begin
+      fail($sformatf("only %0d decisions checked, %0d required", n_dec_checked, min_decisions));
+    end
+    $display("[tb] %s: %0d decisions, %0d latencies, %0d reads, %0d APB transfers, %0d cycles",
+             test_name, n_dec_checked, n_lat_checked, n_reads_checked, u_apb.transfers, cyc);
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s (%0d errors)", test_name, errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  // COMMON STEPS
+  `include "pk_tb_lib.svh"
+
+  // TESTS
+  `include "pk_test_main.sv"
+  `include "pk_test_cursor.sv"
+  `include "pk_test_apb.sv"
+  `include "pk_test_reset.sv"
+  `include "pk_test_strobe.sv"
+  `include "pk_test_bank.sv"
+
+  initial begin
+    int verbose;
+    longint mc;
+    model = new(BIQUAD);
+    verbose = 0;
+    if ($value$plusargs("VERBOSE=%d", verbose)) model.verbose = verbose;
+    if ($value$plusargs("MAX_CYCLES=%d", mc)) max_cycles = mc;
+    if ($test$plusargs("TRACE")) trace = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=name given");
+    read_plusargs();
+    $display("[tb] test %s, BIQUAD_ENABLE %0d, seed %0d", test_name, BIQUAD, seed);
+    repeat (3) @(posedge clk);
+    tb_rst_n <= 1;
+    repeat (2) @(negedge clk);
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule

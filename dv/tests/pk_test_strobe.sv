@@ -1,0 +1,172 @@
+// STROBE FAULTS, WATCHDOG AND BUDGETS
+
+// Extra strobe the given number of cycles after a grid point, at least two sample periods ahead
+task automatic offgrid_strobe(input int offset);
+  longint g = model.grid0;
+  adc_extra_value = 12'($urandom);
+  adc_extra_at = g + 16 * ((cyc - g) / 16 + 2) + offset;
+  wait_until(adc_extra_at + 1);
+endtask
+
+task automatic test_strobe_offgrid();
+  int offsets[6] = '{3, 8, 13, 1, 15, 6};
+  bit [31:0] d;
+  src_init(4, 0.002);
+  reset_dut();
+  configure_link(8);
+  start_link(600);
+  expect_lock(1500);
+  wait_decisions(20);
+  foreach (offsets[i]) begin
+    offgrid_strobe(offsets[i]);
+    wait_decisions(3);
+  end
+  qrd(12'(R_CNT + 4 * CNT_ADC_SPACING), d);
+  qrd(R_ALARM_CAUSE, d);
+  qrd(R_STATUS, d);
+
+  // masked cause leaves the alarm low, unmasking raises it again
+  qwr(R_ALARM_MASK, 32'hFE);
+  wait_decisions(2);
+  qwr(R_ALARM_MASK, 32'hFF);
+  wait_decisions(2);
+  qwr(R_ALARM_CAUSE, 32'h1);
+  wait_decisions(2);
+  qrd(R_ALARM_CAUSE, d);
+  offgrid_strobe(9);
+  wait_decisions(20);
+  read_monitors();
+  min_decisions = 200;
+endtask
+
+task automatic test_strobe_missing();
+  bit [31:0] d;
+  src_init(4, 0.002);
+  reset_dut();
+  configure_link(8);
+  start_link(600);
+  expect_lock(1500);
+  wait_decisions(20);
+  adc_drop += 1;
+  wait_decisions(40);
+  qrd(12'(R_CNT + 4 * CNT_ADC_MISSING), d);
+  qrd(R_ALARM_CAUSE, d);
+  adc_drop += 3;
+  wait_decisions(60);
+  qrd(12'(R_CNT + 4 * CNT_ADC_MISSING), d);
+  qwr(R_ALARM_CAUSE, 32'hFF);
+  adc_drop += 1;
+  offgrid_strobe(7);
+  wait_decisions(60);
+  read_monitors();
+  min_decisions = 250;
+endtask
+
+task automatic test_strobe_stop_data();
+  bit [31:0] d;
+  src_init(4, 0.002);
+  reset_dut();
+  configure_link(8);
+  start_link(600);
+  expect_lock(1500);
+  wait_decisions(20);
+
+  // two missing samples, then the watchdog 33 cycles after the last strobe
+  adc_stop = 1;
+  wait_cycles(200);
+  qrd(R_STATUS, d);
+  qrd(R_ALARM_CAUSE, d);
+  qrd(12'(R_CNT + 4 * CNT_ADC_MISSING), d);
+  adc_stop = 0;
+  wait_decisions(10);
+  qrd(R_STATUS, d);
+  expect_lock(600, 0);
+  wait_decisions(20);
+
+  // strobes coming back off the old grid are dropped until the next restart
+  adc_stop = 1;
+  wait_cycles(100);
+  u_src.shift_strobe(5);
+  adc_stop = 0;
+  wait_decisions(30);
+  qrd(12'(R_CNT + 4 * CNT_ADC_SPACING), d);
+  qrd(12'(R_CNT + 4 * CNT_ADC_MISSING), d);
+  qrd(R_STATUS, d);
+  wr(R_CTRL, CTRL_HOLD);
+  wait_cycles(30);
+  u_src.set_train_len(600);
+  release_restart(CTRL_RUN);
+  expect_lock(1500);
+  wait_decisions(20);
+  read_monitors();
+  min_decisions = 300;
+endtask
+
+task automatic test_strobe_stop_agc();
+  bit [31:0] d;
+  src_init(4, 0.002);
+  reset_dut();
+  configure_link(8);
+
+  // no strobe at all after the release, so the watchdog fires and the AGC budget runs out
+  wr(R_BUDGET_AGC, 12);
+  adc_stop = 1;
+  release_restart(CTRL_RUN);
+  wait_cycles(600);
+  rd(R_STATUS, d);
+  rd(R_ALARM_CAUSE, d);
+  rd(12'(R_CNT + 4 * CNT_ADC_MISSING), d);
+
+  // with AUTO_RESTART the sequencer starts again in AGC after each expiry
+  wr(R_CTRL, CTRL_HOLD);
+  wr(R_ALARM_CAUSE, 32'hFF);
+  wr(R_CTRL, CTRL_RUN | (32'd1 << CTRL_AUTO_RESTART));
+  for (int i = 0; i < 4; i++) begin
+    wait_until(model.state_entry + 100);
+    rd(R_STATUS, d);
+    rd(R_ALARM_CAUSE, d);
+    wait_cycles(300);
+  end
+  wr(R_BUDGET_AGC, 0);
+  wait_cycles(500);
+  rd(R_STATUS, d);
+
+  // the ADC comes back and the first strobe starts the grid
+  adc_stop = 0;
+  wait_decisions(100);
+  read_monitors();
+  min_decisions = 80;
+endtask
+
+// DATA budget running out before the first lock, so the decisions go back to two levels
+task automatic test_strobe_budget();
+  bit [31:0] d;
+  src_init(4, 0.002);
+  reset_dut();
+  configure_link(8);
+  wr(R_THR_LOCK_ON, 0);
+  wr(R_BUDGET_DATA, 25);
+  start_link(600);
+  begin
+    longint limit = cyc + 60000;
+    do begin
+      read_status(d);
+      wait_decisions(4);
+    end while (d[ST_SEQ+:3] != SEQ_FAIL && cyc < limit);
+    if (d[ST_SEQ+:3] != SEQ_FAIL) fail("sequencer never reached FAIL");
+  end
+  wait_decisions(40);
+  read_monitors();
+
+  // the transmit strobes are ignored without the echo canceller
+  u_tx.start(5, seed);
+  wait_decisions(10);
+  u_tx.skip(2);
+  u_tx.extra(cyc + 40);
+  wait_decisions(10);
+  u_tx.stop();
+  wait_decisions(10);
+  for (int i = CNT_TX_SPACING; i <= CNT_TX_MISSING; i++) qrd(12'(R_CNT + 4 * i), d);
+  qrd(R_ALARM_CAUSE, d);
+  min_decisions = 200;
+endtask
