@@ -32,119 +32,119 @@ module pk_dfe_top #(
   `include "pk_regmap.vh"
 
   // RESET
-  wire                           rst_n_sync;
+  wire                             rst_n_sync;
 
   // STROBE SUPERVISOR
-  wire                           seq_adc_valid_s1;
-  wire [           PK_ADC_W-1:0] seq_adc_sample_s1;
-  wire                           seq_adc_missing_s1;
-  wire                           seq_tx_valid_s1;
-  wire [           PK_LEV_W-1:0] seq_tx_level_s1;
-  wire                           seq_adc_spacing_evt;
-  wire                           seq_adc_missing_evt;
-  wire                           seq_tx_spacing_evt;
-  wire                           seq_tx_missing_evt;
-  wire                           seq_adc_wdog_evt;
-  wire                           seq_tx_wdog_evt;
-  wire                           seq_adc_wdog_active;
-  wire                           seq_tx_wdog_active;
+  wire                             seq_adc_valid_s1;
+  wire [             PK_ADC_W-1:0] seq_adc_sample_s1;
+  wire                             seq_adc_missing_s1;
+  wire                             seq_tx_valid_s1;
+  wire [             PK_LEV_W-1:0] seq_tx_level_s1;
+  wire                             seq_adc_spacing_evt;
+  wire                             seq_adc_missing_evt;
+  wire                             seq_tx_spacing_evt;
+  wire                             seq_tx_missing_evt;
+  wire                             seq_adc_wdog_evt;
+  wire                             seq_tx_wdog_evt;
+  wire                             seq_adc_wdog_active;
+  wire                             seq_tx_wdog_active;
 
   // DATAPATH
-  wire                           ec_valid;
-  wire [           PK_RES_W-1:0] ec_resid;
-  wire                           ec_sat_evt;
-  wire                           lc_valid;
-  wire [           PK_SMP_W-1:0] lc_sample;
-  wire [          PK_AGC_GW-1:0] lc_agc_gain;
-  wire [           PK_BLW_W-1:0] lc_blw_est;
-  wire                           lc_sat_evt;
-  wire                           tr_ip_valid;
-  wire [           PK_SMP_W-1:0] tr_ip_value;
-  wire [           PK_NUM_W-1:0] tr_ip_num;
-  wire                           tr_sym_pre;
-  wire                           tr_sym_fin;
-  wire [           PK_NUM_W-1:0] tr_sym_num;
-  wire                           tr_slip_evt;
-  wire                           tr_sat_evt;
-  wire                           ffe_valid;
-  wire [          PK_LOOP_W-1:0] ffe_y;
-  wire [           PK_NUM_W-1:0] ffe_num;
-  wire                           ffe_sat_evt;
-  wire [          PK_LOOP_W-1:0] dfe_err_loop;
-  wire [          PK_LOOP_W-1:0] dfe_z_loop;
-  wire [           PK_LEV_W-1:0] dfe_fb_level;
-  wire                           dfe_sat_evt;
-  wire [          PK_LOOP_W-1:0] tail_sum;
+  wire                             ec_valid;
+  wire [             PK_RES_W-1:0] ec_resid;
+  wire                             ec_sat_evt;
+  wire                             lc_valid;
+  wire [             PK_SMP_W-1:0] lc_sample;
+  wire [            PK_AGC_GW-1:0] lc_agc_gain;
+  wire [             PK_BLW_W-1:0] lc_blw_est;
+  wire                             lc_sat_evt;
+  wire                             tr_ip_valid;
+  wire [             PK_SMP_W-1:0] tr_ip_value;
+  wire [             PK_NUM_W-1:0] tr_ip_num;
+  wire                             tr_sym_pre;
+  wire                             tr_sym_fin;
+  wire [             PK_NUM_W-1:0] tr_sym_num;
+  wire                             tr_slip_evt;
+  wire                             tr_sat_evt;
+  wire                             ffe_valid;
+  wire [            PK_LOOP_W-1:0] ffe_y;
+  wire [             PK_NUM_W-1:0] ffe_num;
+  wire                             ffe_sat_evt;
+  wire [            PK_LOOP_W-1:0] dfe_err_loop;
+  wire [            PK_LOOP_W-1:0] dfe_z_loop;
+  wire [             PK_LEV_W-1:0] dfe_fb_level;
+  wire                             dfe_sat_evt;
+  wire [            PK_LOOP_W-1:0] tail_sum;
 
   // COEFFICIENTS AND LIVE CONFIGURATION
-  wire [          PK_BANK_W-1:0] mon_bank_a;
+  wire [            PK_BANK_W-1:0] mon_bank_a;
   wire [PK_FFE_TAPS*PK_FFE_CW-1:0] ffe_coef;
   wire [PK_DFE_TAPS*PK_DFE_CW-1:0] dfe_coef;
-  wire [        PK_FFE_TAPS-1:0] mon_ffe_mask;
-  wire [        PK_DFE_TAPS-1:0] mon_dfe_mask;
-  wire [                   31:0] mon_tail_cfg;
-  wire [                   21:0] mon_rmax;
-  wire                           mon_commit_pend;
-  wire                           mon_capture_pend;
-  wire                           mon_rollback_pend;
-  wire                           mon_rmax_pend;
-  wire                           mon_commit_done;
-  wire                           mon_commit_refused;
-  wire                           mon_capture_done;
-  wire                           mon_rollback_done;
-  wire                           mon_rmax_done;
-  wire                           mon_snap_valid;
-  wire [           PK_MSE_W-1:0] mon_good_mse;
+  wire [          PK_FFE_TAPS-1:0] mon_ffe_mask;
+  wire [          PK_DFE_TAPS-1:0] mon_dfe_mask;
+  wire [                     31:0] mon_tail_cfg;
+  wire [                     21:0] mon_rmax;
+  wire                             mon_commit_pend;
+  wire                             mon_capture_pend;
+  wire                             mon_rollback_pend;
+  wire                             mon_rmax_pend;
+  wire                             mon_commit_done;
+  wire                             mon_commit_refused;
+  wire                             mon_capture_done;
+  wire                             mon_rollback_done;
+  wire                             mon_rmax_done;
+  wire                             mon_snap_valid;
+  wire [             PK_MSE_W-1:0] mon_good_mse;
 
   // REGISTERS
-  wire                           regs_restart;
-  wire [                   31:0] regs_ctrl;
-  wire                           regs_commit_req;
-  wire                           regs_capture_req;
-  wire                           regs_rollback_req;
-  wire                           regs_rmax_wr;
-  wire [                   21:0] regs_rmax;
-  wire [          PK_BANK_W-1:0] regs_shadow;
-  wire [                    4:0] regs_cursor;
-  wire [        PK_FFE_TAPS-1:0] regs_ffe_mask;
-  wire [        PK_DFE_TAPS-1:0] regs_dfe_mask;
-  wire [                   31:0] regs_tail_cfg;
-  wire [                   15:0] regs_agc_target;
-  wire [                   31:0] regs_agc_gear;
-  wire                           regs_agc_gain_wr;
-  wire [                   15:0] regs_agc_gain;
-  wire [                   31:0] regs_blw_cfg;
-  wire [                    3:0] regs_mse_shift;
-  wire [           PK_MSE_W-1:0] regs_thr_blind;
-  wire [           PK_MSE_W-1:0] regs_thr_handover;
-  wire [           PK_MSE_W-1:0] regs_thr_lock_on;
-  wire [           PK_MSE_W-1:0] regs_thr_lock_off;
-  wire [           PK_MSE_W-1:0] regs_thr_rollback;
-  wire [           PK_MSE_W-1:0] regs_thr_snap;
-  wire [                   15:0] regs_snap_count;
-  wire [                    7:0] regs_rollback_limit;
-  wire [                   19:0] regs_agc_len;
-  wire [                   31:0] regs_train_cfg;
+  wire                             regs_restart;
+  wire [                     31:0] regs_ctrl;
+  wire                             regs_commit_req;
+  wire                             regs_capture_req;
+  wire                             regs_rollback_req;
+  wire                             regs_rmax_wr;
+  wire [                     21:0] regs_rmax;
+  wire [            PK_BANK_W-1:0] regs_shadow;
+  wire [                      4:0] regs_cursor;
+  wire [          PK_FFE_TAPS-1:0] regs_ffe_mask;
+  wire [          PK_DFE_TAPS-1:0] regs_dfe_mask;
+  wire [                     31:0] regs_tail_cfg;
+  wire [                     15:0] regs_agc_target;
+  wire [                     31:0] regs_agc_gear;
+  wire                             regs_agc_gain_wr;
+  wire [                     15:0] regs_agc_gain;
+  wire [                     31:0] regs_blw_cfg;
+  wire [                      3:0] regs_mse_shift;
+  wire [             PK_MSE_W-1:0] regs_thr_blind;
+  wire [             PK_MSE_W-1:0] regs_thr_handover;
+  wire [             PK_MSE_W-1:0] regs_thr_lock_on;
+  wire [             PK_MSE_W-1:0] regs_thr_lock_off;
+  wire [             PK_MSE_W-1:0] regs_thr_rollback;
+  wire [             PK_MSE_W-1:0] regs_thr_snap;
+  wire [                     15:0] regs_snap_count;
+  wire [                      7:0] regs_rollback_limit;
+  wire [                     19:0] regs_agc_len;
+  wire [                     31:0] regs_train_cfg;
   wire [                 5*24-1:0] regs_budget;
 
   // SEQUENCER
-  wire                           dp_restart;
-  wire                           seq_restart_pulse;
-  wire [           PK_SEQ_W-1:0] seq_state;
-  wire [          PK_MODE_W-1:0] seq_mode;
-  wire [           PK_SYM_W-1:0] seq_ref_sym;
-  wire [           PK_MSE_W-1:0] seq_mse;
-  wire                           seq_mse_valid;
-  wire [           PK_SNR_W-1:0] seq_snr;
-  wire                           seq_lock;
-  wire                           seq_hold;
-  wire                           seq_armed;
-  wire                           seq_rollback_req;
-  wire                           seq_agc_enable;
-  wire                           seq_agc_start;
-  wire                           seq_timeout_evt;
-  wire                           seq_relock_evt;
-  wire                           seq_rollback_limit_evt;
+  wire                             dp_restart;
+  wire                             seq_restart_pulse;
+  wire [             PK_SEQ_W-1:0] seq_state;
+  wire [            PK_MODE_W-1:0] seq_mode;
+  wire [             PK_SYM_W-1:0] seq_ref_sym;
+  wire [             PK_MSE_W-1:0] seq_mse;
+  wire                             seq_mse_valid;
+  wire [             PK_SNR_W-1:0] seq_snr;
+  wire                             seq_lock;
+  wire                             seq_hold;
+  wire                             seq_armed;
+  wire                             seq_rollback_req;
+  wire                             seq_agc_enable;
+  wire                             seq_agc_start;
+  wire                             seq_timeout_evt;
+  wire                             seq_relock_evt;
+  wire                             seq_rollback_limit_evt;
 
   assign dp_restart = regs_restart | seq_restart_pulse;
 
@@ -199,29 +199,29 @@ module pk_dfe_top #(
   endgenerate
 
   pk_lc u_lc (
-      .clk             (clk),
-      .rst_n           (rst_n_sync),
-      .dp_restart      (dp_restart),
-      .ec_valid        (ec_valid),
-      .ec_resid        (ec_resid),
-      .cfg_agc_target  (regs_agc_target),
-      .cfg_agc_sh0     (regs_agc_gear[4:0]),
-      .cfg_agc_sh1     (regs_agc_gear[9:5]),
-      .cfg_agc_len0    (regs_agc_gear[31:16]),
-      .cfg_agc_gain_wr (regs_agc_gain_wr),
-      .cfg_agc_gain    (regs_agc_gain),
-      .cfg_blw_en      (regs_ctrl[PK_CTRL_BLW_EN]),
-      .cfg_blw_mu      (regs_blw_cfg[4:0]),
-      .cfg_blw_leak    (regs_blw_cfg[12:8]),
-      .seq_agc_enable  (seq_agc_enable),
-      .seq_agc_start   (seq_agc_start),
-      .dfe_err_valid   (dec_strobe),
-      .dfe_err_loop    (dfe_err_loop),
-      .lc_valid        (lc_valid),
-      .lc_sample       (lc_sample),
-      .lc_agc_gain     (lc_agc_gain),
-      .lc_blw_est      (lc_blw_est),
-      .lc_sat_evt      (lc_sat_evt)
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .dp_restart     (dp_restart),
+      .ec_valid       (ec_valid),
+      .ec_resid       (ec_resid),
+      .cfg_agc_target (regs_agc_target),
+      .cfg_agc_sh0    (regs_agc_gear[4:0]),
+      .cfg_agc_sh1    (regs_agc_gear[9:5]),
+      .cfg_agc_len0   (regs_agc_gear[31:16]),
+      .cfg_agc_gain_wr(regs_agc_gain_wr),
+      .cfg_agc_gain   (regs_agc_gain),
+      .cfg_blw_en     (regs_ctrl[PK_CTRL_BLW_EN]),
+      .cfg_blw_mu     (regs_blw_cfg[4:0]),
+      .cfg_blw_leak   (regs_blw_cfg[12:8]),
+      .seq_agc_enable (seq_agc_enable),
+      .seq_agc_start  (seq_agc_start),
+      .dfe_err_valid  (dec_strobe),
+      .dfe_err_loop   (dfe_err_loop),
+      .lc_valid       (lc_valid),
+      .lc_sample      (lc_sample),
+      .lc_agc_gain    (lc_agc_gain),
+      .lc_blw_est     (lc_blw_est),
+      .lc_sat_evt     (lc_sat_evt)
   );
 
   // TIMING RECOVERY OR MATCHED DELAY
@@ -398,88 +398,88 @@ module pk_dfe_top #(
       .TR_ENABLE    (TR_ENABLE),
       .BIQUAD_ENABLE(BIQUAD_ENABLE)
   ) u_regs (
-      .clk                   (clk),
-      .rst_n                 (rst_n_sync),
-      .psel                  (psel),
-      .penable               (penable),
-      .pwrite                (pwrite),
-      .paddr                 (paddr),
-      .pwdata                (pwdata),
-      .pstrb                 (pstrb),
-      .pprot                 (pprot),
-      .prdata                (prdata),
-      .pready                (pready),
-      .pslverr               (pslverr),
-      .regs_restart          (regs_restart),
-      .regs_ctrl             (regs_ctrl),
-      .regs_commit_req       (regs_commit_req),
-      .regs_capture_req      (regs_capture_req),
-      .regs_rollback_req     (regs_rollback_req),
-      .regs_rmax_wr          (regs_rmax_wr),
-      .regs_rmax             (regs_rmax),
-      .regs_shadow           (regs_shadow),
-      .regs_cursor           (regs_cursor),
-      .regs_ffe_mask         (regs_ffe_mask),
-      .regs_dfe_mask         (regs_dfe_mask),
-      .regs_tail_cfg         (regs_tail_cfg),
-      .regs_agc_target       (regs_agc_target),
-      .regs_agc_gear         (regs_agc_gear),
-      .regs_agc_gain_wr      (regs_agc_gain_wr),
-      .regs_agc_gain         (regs_agc_gain),
-      .regs_blw_cfg          (regs_blw_cfg),
-      .regs_mse_shift        (regs_mse_shift),
-      .regs_thr_blind        (regs_thr_blind),
-      .regs_thr_handover     (regs_thr_handover),
-      .regs_thr_lock_on      (regs_thr_lock_on),
-      .regs_thr_lock_off     (regs_thr_lock_off),
-      .regs_thr_rollback     (regs_thr_rollback),
-      .regs_thr_snap         (regs_thr_snap),
-      .regs_snap_count       (regs_snap_count),
-      .regs_rollback_limit   (regs_rollback_limit),
-      .regs_agc_len          (regs_agc_len),
-      .regs_train_cfg        (regs_train_cfg),
-      .regs_budget           (regs_budget),
-      .mon_bank_a            (mon_bank_a),
-      .mon_rmax              (mon_rmax),
-      .mon_commit_pend       (mon_commit_pend),
-      .mon_capture_pend      (mon_capture_pend),
-      .mon_rollback_pend     (mon_rollback_pend),
-      .mon_rmax_pend         (mon_rmax_pend),
-      .mon_commit_done       (mon_commit_done),
-      .mon_commit_refused    (mon_commit_refused),
-      .mon_capture_done      (mon_capture_done),
-      .mon_rollback_done     (mon_rollback_done),
-      .mon_rmax_done         (mon_rmax_done),
-      .mon_snap_valid        (mon_snap_valid),
-      .mon_good_mse          (mon_good_mse),
-      .seq_state             (seq_state),
-      .seq_mse               (seq_mse),
-      .seq_snr               (seq_snr),
-      .seq_lock              (seq_lock),
-      .seq_hold              (seq_hold),
-      .seq_armed             (seq_armed),
-      .lc_agc_gain           (lc_agc_gain),
-      .lc_blw_est            (lc_blw_est),
-      .evt_adc_spacing       (seq_adc_spacing_evt),
-      .evt_adc_missing       (seq_adc_missing_evt),
-      .evt_tx_spacing        (seq_tx_spacing_evt),
-      .evt_tx_missing        (seq_tx_missing_evt),
-      .evt_adc_wdog          (seq_adc_wdog_evt),
-      .evt_tx_wdog           (seq_tx_wdog_evt),
-      .evt_sat_lc            (lc_sat_evt),
-      .evt_sat_ffe           (ffe_sat_evt),
-      .evt_sat_dfe           (dfe_sat_evt),
-      .evt_sat_tail          (1'b0),
-      .evt_sat_ec            (ec_sat_evt),
-      .evt_sat_tr            (tr_sat_evt),
-      .evt_sat_adapt         (1'b0),
-      .evt_project           (1'b0),
-      .evt_reject            (1'b0),
-      .evt_slip              (tr_slip_evt),
-      .evt_seq_timeout       (seq_timeout_evt),
-      .evt_relock            (seq_relock_evt),
-      .evt_rollback_limit    (seq_rollback_limit_evt),
-      .alarm                 (alarm)
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .paddr              (paddr),
+      .pwdata             (pwdata),
+      .pstrb              (pstrb),
+      .pprot              (pprot),
+      .prdata             (prdata),
+      .pready             (pready),
+      .pslverr            (pslverr),
+      .regs_restart       (regs_restart),
+      .regs_ctrl          (regs_ctrl),
+      .regs_commit_req    (regs_commit_req),
+      .regs_capture_req   (regs_capture_req),
+      .regs_rollback_req  (regs_rollback_req),
+      .regs_rmax_wr       (regs_rmax_wr),
+      .regs_rmax          (regs_rmax),
+      .regs_shadow        (regs_shadow),
+      .regs_cursor        (regs_cursor),
+      .regs_ffe_mask      (regs_ffe_mask),
+      .regs_dfe_mask      (regs_dfe_mask),
+      .regs_tail_cfg      (regs_tail_cfg),
+      .regs_agc_target    (regs_agc_target),
+      .regs_agc_gear      (regs_agc_gear),
+      .regs_agc_gain_wr   (regs_agc_gain_wr),
+      .regs_agc_gain      (regs_agc_gain),
+      .regs_blw_cfg       (regs_blw_cfg),
+      .regs_mse_shift     (regs_mse_shift),
+      .regs_thr_blind     (regs_thr_blind),
+      .regs_thr_handover  (regs_thr_handover),
+      .regs_thr_lock_on   (regs_thr_lock_on),
+      .regs_thr_lock_off  (regs_thr_lock_off),
+      .regs_thr_rollback  (regs_thr_rollback),
+      .regs_thr_snap      (regs_thr_snap),
+      .regs_snap_count    (regs_snap_count),
+      .regs_rollback_limit(regs_rollback_limit),
+      .regs_agc_len       (regs_agc_len),
+      .regs_train_cfg     (regs_train_cfg),
+      .regs_budget        (regs_budget),
+      .mon_bank_a         (mon_bank_a),
+      .mon_rmax           (mon_rmax),
+      .mon_commit_pend    (mon_commit_pend),
+      .mon_capture_pend   (mon_capture_pend),
+      .mon_rollback_pend  (mon_rollback_pend),
+      .mon_rmax_pend      (mon_rmax_pend),
+      .mon_commit_done    (mon_commit_done),
+      .mon_commit_refused (mon_commit_refused),
+      .mon_capture_done   (mon_capture_done),
+      .mon_rollback_done  (mon_rollback_done),
+      .mon_rmax_done      (mon_rmax_done),
+      .mon_snap_valid     (mon_snap_valid),
+      .mon_good_mse       (mon_good_mse),
+      .seq_state          (seq_state),
+      .seq_mse            (seq_mse),
+      .seq_snr            (seq_snr),
+      .seq_lock           (seq_lock),
+      .seq_hold           (seq_hold),
+      .seq_armed          (seq_armed),
+      .lc_agc_gain        (lc_agc_gain),
+      .lc_blw_est         (lc_blw_est),
+      .evt_adc_spacing    (seq_adc_spacing_evt),
+      .evt_adc_missing    (seq_adc_missing_evt),
+      .evt_tx_spacing     (seq_tx_spacing_evt),
+      .evt_tx_missing     (seq_tx_missing_evt),
+      .evt_adc_wdog       (seq_adc_wdog_evt),
+      .evt_tx_wdog        (seq_tx_wdog_evt),
+      .evt_sat_lc         (lc_sat_evt),
+      .evt_sat_ffe        (ffe_sat_evt),
+      .evt_sat_dfe        (dfe_sat_evt),
+      .evt_sat_tail       (1'b0),
+      .evt_sat_ec         (ec_sat_evt),
+      .evt_sat_tr         (tr_sat_evt),
+      .evt_sat_adapt      (1'b0),
+      .evt_project        (1'b0),
+      .evt_reject         (1'b0),
+      .evt_slip           (tr_slip_evt),
+      .evt_seq_timeout    (seq_timeout_evt),
+      .evt_relock         (seq_relock_evt),
+      .evt_rollback_limit (seq_rollback_limit_evt),
+      .alarm              (alarm)
   );
 
   assign lock = seq_lock;
