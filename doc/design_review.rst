@@ -1,0 +1,132 @@
+Design review
+=============
+
+The architecture plan was reviewed before design by engineers who had no part
+in it, from the requirements and the plan alone. Each row below is a fault that
+was shown with a concrete failing case, together with the change we made and
+the test or run that covers it. Rows S1 to S6 come from a second reading of the
+plan and the requirements. Where the covering test does not exist yet, the row
+says so, and the case is carried in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Latency counted from the newest window sample instead of the usual
+       basepoint. From the usual basepoint the first chain took 32 + 38 = 70
+       cycles beyond the cursor delay, 22 over the limit.
+     - high
+     - Usual basepoint, LAT = 48 with the budget of the specification (1 + 1 +
+       3 + 36 + 4 + 3). The one-sided cubic keeps the newest sample at
+       16 (K + 2) cycles after the cursor strobe, and taps 1 to 31 are summed
+       before it arrives.
+     - Latency checker in every top-level test, cursor_masks (K = 0, 1, 7, 16, 31). Slips at 200 ppm wait for timing recovery, not built.
+   * - R2
+     - Region test on full-precision poles while the loop truncates them. With
+       rmax = 1 - 2^-12 a projected a2 = -rmax^2 + 2^-35 passes but its
+       truncation lies outside the region.
+     - high
+     - Banks store poles as exactly the 24-bit loop values. The region test,
+       projection and retest work on those values in exact integer arithmetic.
+     - test_mon (region edges at full and half rmax), the region assertion of pk_mon_chk on bank A, apb_commit. The boundary-riding pole waits for the tail sections and adaptation, not built.
+   * - R3
+     - FFE window shifted by a zero-advance slip, because tap 0 was "the
+       newest sample in the delay line".
+     - high
+     - Interpolants carry running numbers and the FFE addresses its buffer by
+       number. A checker asserts that tap j of symbol k is interpolant n_k - j.
+     - test_ffe (16, 32 and 48-cycle spacing, early interpolants), tap-number assertion of pk_ffe_chk. Slips of both signs wait for timing recovery.
+   * - R4
+     - A level-sensitive MSE rollback re-arms every few symbols from reset or
+       after an impulse burst, so lock never returns and a waiting commit hangs.
+     - high
+     - The MSE cause acts only when armed by a lock, on an upward crossing, with
+       a valid snapshot, and is blocked during the hold after a rollback.
+     - test_seq (MSE cause), bank_rollback_mse, bank_relock.
+   * - R5
+     - The lagging MSE lets a bank that has just gone bad be snapshotted and
+       later restored forever.
+     - high
+     - Candidate bank C is promoted to G only after the MSE has stayed low for
+       max(SNAP_COUNT, 4 * 2^m) decisions after C was taken. An armed rollback
+       discards C.
+     - test_mon (snapshot promotion and discard), bank_rollback_cmd (a commit after the snapshot, then a rollback restores the snapshot bank).
+   * - R6
+     - Clearing the tail states at a rollback leaves about 0.49 rms of
+       uncancelled ISI for 2,000 symbols with a pole near rmax.
+     - high
+     - Tail states are kept through a rollback. Only a section whose own
+       saturation armed it is cleared.
+     - Not written. The tail sections are not built.
+   * - R7
+     - A shadow write between the region test and the boundary lands an
+       untested pole set, and a capture overwrites a waiting commit's bank.
+     - high
+     - From a commit request to its resolution, writes to S, a capture and a
+       second commit get PSLVERR.
+     - apb_commit (S writes, captures and second commits in every cycle of a pending commit), test_regs.
+   * - R8
+     - An rmax change applied before the banks are inside it runs the loop
+       outside the region, and a G outside the new rmax can never be restored.
+     - high
+     - An rmax write is a bank event. A, P, C and G are projected and retested
+       under the new value and applied with it at one boundary. A set that
+       still fails gets zero poles.
+     - test_mon (rmax projection, rmax change meeting a rollback and a capture), bank_rmax.
+   * - R9
+     - Budgets counted in symbols never run out when the strobes stop.
+     - medium
+     - Budgets count clock cycles through a divide-by-32 prescaler, and
+       watchdogs on both strobes raise alarm causes and drop lock.
+     - strobe_stop_agc, strobe_stop_data, strobe_budget, test_seq (AGC budget without decisions). The bound proof is not written yet.
+   * - S1
+     - Reloading the MSE with GOOD_MSE at a rollback gives an instant false
+       relock, which unblocks the MSE cause and resets the count of rollbacks
+       without relock, so rollbacks repeat forever without the alarm.
+     - high
+     - After a rollback lock is held low and the MSE cause blocked for 4 * 2^m
+       decisions. The RELOCK cause is set when lock is not back within 2,000
+       decisions.
+     - test_seq (rollback, hold, relock and limit), bank_rollback_cmd (lock low through the hold), bank_relock.
+   * - S2
+     - A rollback caused by a rejected proposal, tail saturation or command
+       loads a G that was never captured and throws away the trained bank.
+     - high
+     - Every rollback cause needs a valid snapshot. Without one, CMD.ROLLBACK
+       gets PSLVERR, a rejected proposal only returns P to A and tail
+       saturation only clears its section.
+     - apb_errors (CMD.ROLLBACK without a snapshot), test_mon (MSE cause without a snapshot). The proposal and tail causes wait for their units.
+   * - S3
+     - After a +2 slip, FFE tap 1 also needs the newest sample, which the
+       schedule leaves no time for.
+     - high
+     - The one-sided cubic rule covers the tap 1 interpolant too:
+       b(n) - b(n_k - K) > K - t selects it for tap t.
+     - Rule in the specification. The test waits for timing recovery.
+   * - S4
+     - Lock drops on its hysteresis before the MSE reaches the rollback
+       threshold, so the MSE cause never fires.
+     - medium
+     - The MSE cause is qualified by STATUS.ARMED, set at lock and cleared only
+       by a rollback, restart or reset.
+     - test_seq (MSE cause after lock released by hysteresis).
+   * - S5
+     - Commits and cursor changes made during restart wait for a boundary that
+       never comes, and the host hangs.
+     - medium
+     - During restart, bank events complete as soon as their own work is done,
+       and CURSOR writes apply at once.
+     - bank_restart, test_mon (restart with pending requests).
+   * - S6
+     - A shadow write accepted while a capture is pending is silently
+       overwritten by the capture.
+     - medium
+     - From a capture request until S has taken A, reads and writes of S get
+       PSLVERR and STATUS.CAPTURE_PEND is set.
+     - apb_capture (reads and writes of S during a capture), test_regs.

@@ -1,0 +1,77 @@
+Known issues
+============
+
+Features not built yet
+----------------------
+
+* Echo canceller. Builds with EC_ENABLE = 1 stop at elaboration, the EC
+  coefficient window answers PSLVERR and CNT_SAT_EC never counts.
+* Timing recovery. Builds with TR_ENABLE = 1 stop at elaboration, so slips, the
+  one-sided cubic rule and CNT_SLIP are not exercised. TR_CFG is plain storage.
+* IIR tail sections. The tail sum of the loop add is tied to zero. Tail gains,
+  poles and TAIL_CFG are stored, region-tested and applied at boundaries, but
+  nothing uses them. CNT_SAT_TAIL never counts and the tail-saturation
+  rollback cause does not exist.
+* Adaptation engine. P follows A, so adaptation proposals, projection and
+  rejection of proposals, CNT_PROJECT, CNT_REJECT and CNT_SAT_ADAPT are not
+  exercised. ADAPT_CFG, the gear tables and FREEZE are plain storage.
+
+Targets not measured
+--------------------
+
+* Latency is measured (every top-level test checks every decision at
+  48 + 16 K cycles). The accuracy target (0.5 dB of the float64 model on 90 %
+  of the channel set), the convergence target (150,000 symbols on the worst
+  channel) and the recovery target (restore within 4 symbols, lock within
+  2,000 symbols after a pole is pushed out) need the adaptation engine and the
+  tail sections, and have not been run.
+* Coverage (90 % of lines and branches), the SymbiYosys proofs and the place
+  and route run (``make pnr``) have not been run. The whole block has about
+  92,600 cells after synthesis, above the 40,000 cells that one layout run
+  takes, so layout will have to run unit by unit.
+
+Verification gaps
+-----------------
+
+* Twelve of the thirty mutant rows belong to the units above and are not drawn
+  yet.
+* The exact cycle of an rmax change, of an automatic restart and of the AGC
+  freeze on the sample that enters DATA or FAIL is checked only coarsely by the
+  top-level tests.
+* Register values without a fixed event cycle (status, counters, causes, MSE,
+  SNR) are compared within the 8 cycles the specification allows, not cycle by
+  cycle.
+* ADAPT_CFG, EC_CFG and TR_CFG have no published field layout yet, so only their
+  reset value and a write of zero are checked.
+* The top-level case of a bank degraded inside the snapshot window (design
+  review R5) is covered only by the monitor's unit test.
+* CI runs longer than the ten minutes it aims at, mostly in the two Verilator
+  builds of the top-level testbench.
+
+Design notes for review
+-----------------------
+
+* The lock port is the lock register ANDed with the restart and watchdog
+  state, and dec_strobe is its register ANDed with the inverted restart, so
+  that both fall in the first restart cycle. The specification calls lock a
+  registered level. Both ports can glitch inside a cycle when two of their
+  inputs change at one edge, and their clock-to-out runs through the restart
+  net. A registered form needs a "restart at the next edge" signal from the
+  register block and the sequencer.
+* The reset synchronizer has no test-mode bypass, so scan cannot control the
+  asynchronous resets.
+* pk_regs carries request registers that repeat the monitor's own pending
+  flags, and a stored AGC_GAIN value that nothing reads. Both are harmless and
+  due for removal.
+* Port declarations mix the ANSI style with literal widths and the older style
+  with named widths, and a few widths and state codes in pk_mon and the top are
+  literals.
+
+* The adder tree of the DFE feedback sum and the stages after fin run without
+  clock enables. The values are correct for every symbol, but the registers
+  toggle in every cycle. Power has not been estimated.
+* The FFE interpolant buffer is a 64-entry flop array with four read ports
+  rather than a RAM behind a wrapper, because it needs four reads per cycle.
+* Post-synthesis timing closes with margin at both corners, but wire load,
+  clock skew and the ``dp_restart`` fan-out have not been seen, because layout
+  has not run.
