@@ -61,9 +61,10 @@ stop at elaboration. The known issues list the rest.
 
 ## Running
 
-The test command is `make lint elab test`. It needs Verilator 5.052, slang,
-Yosys with read_slang, GNU make, gcc and Python 3 with NumPy and SciPy
-(`.ci/run` installs SciPy with pip).
+The test command is `make lint elab test mutants`. `.ci/run` installs SciPy
+with pip and runs these targets in that order, the tests two at a time. They
+need Verilator 5.052, slang, Yosys with read_slang, GNU make, gcc and Python 3
+with NumPy and SciPy.
 
 | target | what it does |
 |---|---|
