@@ -348,7 +348,7 @@ module pk_regs #(
       regs_addr[PK_APB_AW-1:CNT_INDEX_W+2] == PK_REG_CNT_BASE[PK_APB_AW-1:CNT_INDEX_W+2];
 
   // PENDING REQUESTS
-  // A request accepted in the previous cycle is not yet visible in the monitor flags.
+  // Local copies refuse the access right after a request whatever the monitor's flag timing.
   assign regs_commit_busy = mon_commit_pend | regs_commit_req_q;
   assign regs_capture_busy = mon_capture_pend | regs_capture_req_q;
   assign regs_rmax_busy = mon_rmax_pend | regs_rmax_wr_q;

@@ -10,7 +10,7 @@ mkdir -p "$work"
 
 run_one() {
   local id=$1 unit=$2 kind=$3 file=$4 line=$5 old=$6 new=$7 test=$8
-  local copy=$work/$id log=$work/$id.log actual status
+  local copy=$work/$id log=$work/$id.log status
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy"
