@@ -431,7 +431,7 @@ seeing the result of the ones before:
      - S takes A
    * - 5
      - adaptation proposal
-     - A takes P if P passed or was projected, else P takes A
+     - A takes P if its poles passed or were projected, else the proposal is rejected (see "Proposals")
    * - 6
      - snapshot
      - C takes A as it was before this boundary, or G takes C
@@ -463,6 +463,26 @@ Outcomes of requests that meet:
      - PSLVERR
    * - any of them and restart
      - see "Soft restart"
+
+Proposals
+~~~~~~~~~
+
+After the events of every boundary P equals A, and the adaptation engine then
+writes its next proposal into P (see "Adaptation"). The proposal of symbol k
+resolves at boundary k + 2 as event 5. A proposal that meets an rmax change, a
+rollback or a commit at that boundary is discarded. Otherwise its poles are
+region-tested against the rmax in force before the boundary, so a pole outside
+the region never reaches A:
+
+* If they pass, A takes P.
+* If they fail and CTRL.REJECT_MODE is clear, the poles are projected and
+  retested as under "Region test and projection". If the projected set passes,
+  A takes P with the projected poles and CNT_PROJECT counts.
+* Otherwise the proposal is rejected. A keeps its value and CNT_REJECT counts.
+  With STATUS.SNAP_VALID set a rollback is armed and lands at boundary k + 3.
+  Without a valid snapshot training continues from A.
+
+Only poles are tested. FFE, DFE and gain words of a proposal always pass.
 
 Commit and capture
 ~~~~~~~~~~~~~~~~~~
@@ -554,8 +574,8 @@ Rollback
 ~~~~~~~~
 
 A rollback can be requested by CMD.ROLLBACK, by the MSE cause, by a rejected
-adaptation proposal in reject mode and by tail-state saturation past the
-programmed count. It is armed only when STATUS.SNAP_VALID is set. Without a
+adaptation proposal (see "Proposals") and by tail-state saturation past the
+programmed count (see "Tail sections"). It is armed only when STATUS.SNAP_VALID is set. Without a
 valid snapshot, CMD.ROLLBACK gets PSLVERR, the MSE cause is ignored, a rejected
 proposal only returns P to A, and tail saturation only clears its section.
 
@@ -724,24 +744,140 @@ symbol, with X = D(k - N - 1):
     output:      o[k] = rnd(g * s[k], 17)                  (F16)
     T_k = sum of o[k] over enabled sections (exact)
 
-A disabled section has state 0 and output 0. Poles and gains are those of
-symbol k's window. Restart and reset clear the states. A state that saturates
-in TAIL_CFG.SAT_LIMIT consecutive symbols requests a rollback for its section.
+p, a1 and a2 are the stored words (S24F22) and g the datapath gain (S18F17).
+The sum -a1 * s[k-1] - a2 * s[k-2] is formed exactly and rounded once. A
+disabled section has state 0 and output 0, so a section that is enabled at a
+boundary starts from state 0. Poles, gains, enables and start counts are those
+of symbol k's window. Restart and reset clear the states.
+
+Because N >= 1, the input of symbol k is a decision of symbol k - 2 or older,
+which is known when the window of symbol k opens. Every section sustains a
+16-cycle symbol spacing, and T_k enters the feedback sum q_k at fin.
+
+A state update that saturates counts in CNT_SAT_TAIL, once per symbol for all
+sections together. Each section counts the symbols in a row in which its state
+saturated. When the count of a section reaches TAIL_CFG.SAT_LIMIT in symbol k
+(a limit of 0 disables this watch), the section is cleared: o[k] still uses the
+saturated s[k], but the state kept for symbol k + 1 is 0 (both stored states of
+the biquad), its sensitivities are cleared and its count restarts. With
+STATUS.SNAP_VALID set, the same event arms a rollback that lands at boundary
+k + 1. Without it the section is only cleared. The other sections keep their
+states.
 
 Adaptation
 ~~~~~~~~~~
 
-The update from symbol k is computed from e_k, the FFE window of symbol k and
-the feedback levels of symbol k, added to A as it stands after boundary k + 1,
-and proposed to the monitor as P at boundary k + 2. All steps are powers of two
-taken from gear tables, switched after GEAR_LEN symbols per gear. An error with
-|e_k| above FREEZE.THR freezes every update for that symbol and the following
-FREEZE.HOLD symbols. To stop the T/2 FFE from drifting in phase against the
-timing loop, the cursor tap c_K is held: it is never updated while timing
-recovery is built in and running, so the loop, not the FFE, sets the phase. The
-exact update formulas (LMS of FFE, DFE and gains, pole LMS through the
-sensitivity recursions ds/dp[k] = s[k-1] + p ds/dp[k-1] and the biquad pair)
-are given with the unit.
+The adaptation engine (pk_adapt) trains the FFE and DFE taps, the tail gains
+and the poles by LMS on the error of each decision. The update of symbol k is
+computed from that symbol's own data, added to bank A as it stands after
+boundary k + 1 and written into the pending bank P, which the monitor tests
+and makes active at boundary k + 2 (see "Proposals"). An update therefore
+lands exactly two boundaries after the symbol that caused it, and every symbol
+is computed with one bank.
+
+For symbol k let e be its port error dec_error (S12F8), v_j the interpolant
+n_k - j (S16F10, the window symbol k was computed with), D_j = D(k - j) for
+j = 1..16 (the feedback levels symbol k used), s_i the state s[k] of tail
+section i (S32F16, the value used in o[k]) and g, p, a1, a2 the gains and poles
+of symbol k's window. W is a word of A after boundary k + 1 and sh the step
+shift of its group (see "Gears"). The updates are:
+
+    FFE tap j:   W = sat(W - rnd(e * v_j * 2^3, sh), 24)
+    DFE tap j:   W = sat(W + rnd(e * D_j * 2^14, sh), 24)
+    gain i:      W = sat(W + rnd(e * s_i, sh + 1), 24)
+
+so that the step of every group is 2^-sh in the units of its coefficient.
+
+Poles follow the gradient through sensitivities (S32F12), which are computed
+for every symbol whether or not an update is made. For the first-order
+sections (i = 1, 2) and the biquad:
+
+    sigma_i[k] = sat(floor(s_i[k-1] / 2^4) + rnd(p_i * sigma_i[k-1], 22), 32)
+    alpha[k]   = sat(rnd(-a1 * alpha[k-1] - a2 * alpha[k-2], 22) - floor(s_b[k-1] / 2^4), 32)
+
+Here s[k-1] is the state kept for symbol k (zero after a clear). alpha[k] is
+the sensitivity of s[k] to a1 and alpha[k-1] the one to a2. Because the
+recursion runs on a1 and a2 themselves, it stays finite and exact when the
+biquad roots merge into a repeated root. A disabled section has zero
+sensitivities. The gradient factors (S32F12) are
+
+    h_1 = sat(rnd(g1 * sigma_1[k], 17), 32)      h_2 = sat(rnd(g2 * sigma_2[k], 17), 32)
+    h_a1 = sat(rnd(gb * alpha[k], 17), 32)       h_a2 = sat(rnd(gb * alpha[k-1], 17), 32)
+
+The engine keeps every pole at 8 more fraction bits than the bank, as
+E = W * 2^8 + x with x in 0..255 (S32F30). The update of a pole with factor h is
+
+    E = sat(W * 2^8 + x + rnd(e * h * 2^10, sh), 32)
+
+and the proposed word is floor(E / 2^8), with x = E mod 2^8 kept aside. After a
+boundary at which A takes the proposal unprojected, x is that of the proposal.
+After a boundary at which a rollback, a commit, an rmax change or a projected
+proposal lands, x is zero. Otherwise x is kept. Restart and reset clear x.
+
+Groups
+^^^^^^
+
+The groups updated by symbol k depend on the sequencer state that set the mode
+of symbol k:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - groups updated
+   * - IDLE, AGC, FAIL
+     - none
+   * - BLIND, SYNC
+     - FFE and DFE, only when ADAPT_CFG.BLIND is set
+   * - TRAIN
+     - FFE and DFE, gains once t >= 64 * ADAPT_CFG.GAIN_START, poles once t >= 64 * ADAPT_CFG.POLE_START, where t is the number of decisions made in TRAIN before symbol k
+   * - DATA
+     - FFE, DFE, gains and poles, only when ADAPT_CFG.TRACK is set
+
+A group is updated only when its enable in ADAPT_CFG and CTRL.ADAPT_EN are
+set. FFE and DFE taps masked off in symbol k's window and the gain and poles of
+a section disabled in symbol k's window are not updated. With TR_ENABLE = 1 the
+cursor tap c_K is never updated, so the timing loop and not the T/2 FFE sets
+the sampling phase, and the FFE cannot drift against it.
+
+A symbol for which at least one word is updated makes a proposal. A symbol
+makes none when no group is updated and in these cases:
+
+* Freeze: when FREEZE.THR is not zero and |e| > FREEZE.THR, symbol k and the
+  FREEZE.HOLD decisions after it make no proposal. A later error above the
+  threshold starts the hold again.
+* Slip: when the window of symbol k + 2 opens 16 cycles after the window of
+  symbol k + 1, which happens only at a basepoint slip, the update of symbol k
+  is skipped, because the boundaries are too close for the test of its poles.
+* Rollback: a rollback that lands at boundary j drops the updates of symbols
+  j - 1 and j, which were computed under the bank it replaced, and symbol
+  j + 1 computes its sensitivities from sigma_i[j] = alpha[j] = alpha[j-1] = 0.
+
+Every proposal is a whole bank: the words that are not updated are those of A
+after boundary k + 1. A word that saturates, and a sensitivity or gradient
+factor that saturates, counts once per symbol in CNT_SAT_ADAPT.
+
+Gears
+^^^^^
+
+The step shifts come from the gear tables GEAR_FFE, GEAR_DFE, GEAR_GAIN and
+GEAR_POLE, each with a 5-bit shift per gear. Let c be the number of decisions
+made since restart in BLIND, SYNC, TRAIN and DATA before symbol k, and
+L0, L1, L2 the lengths of GEAR_LEN. Symbol k uses gear 0 while c < 64 L0,
+gear 1 while c < 64 (L0 + L1), gear 2 while c < 64 (L0 + L1 + L2) and gear 3
+after that. A length of zero skips its gear.
+
+Start-up
+^^^^^^^^
+
+Software programs the configuration and an initial bank (usually a single FFE
+tap of one at the cursor) by a commit during restart, then clears
+CTRL.RESTART. The AGC sets the level, BLIND adapts the FFE and DFE on
+two-level decisions while the far end sends its two-level PRBS, SYNC locks the
+PRBS generator, TRAIN adds the tail gains and then the poles at their start
+counts, and the sequencer hands over to PAM-8 decisions when the MSE falls
+below THR_HANDOVER. With ADAPT_CFG.TRACK set the engine keeps tracking in
+DATA.
 
 Sequencer
 ---------
@@ -1011,7 +1147,7 @@ ignore writes.
      - TAIL_CFG
      - RW
      - 0
-     - [3:0] N1 - 1, [7:4] N2 - 1, [11:8] NB - 1, [16] T1_EN, [17] T2_EN, [18] TB_EN, [31:24] SAT_LIMIT
+     - [3:0] N1 - 1, [7:4] N2 - 1, [11:8] NB - 1, [16] T1_EN, [17] T2_EN, [18] TB_EN, [31:24] SAT_LIMIT (symbols, 0 disables)
    * - 0x02C
      - RMAX
      - RW
@@ -1126,7 +1262,7 @@ ignore writes.
      - ADAPT_CFG
      - RW
      - 0
-     - adaptation enables, given with the unit
+     - [0] FFE, [1] DFE, [2] GAIN, [3] POLE group enables, [4] BLIND, [5] TRACK, [15:8] GAIN_START, [23:16] POLE_START (units of 64 decisions in TRAIN)
    * - 0x0A4 to 0x0B0
      - GEAR_FFE, GEAR_DFE, GEAR_GAIN, GEAR_POLE
      - RW
@@ -1141,7 +1277,7 @@ ignore writes.
      - FREEZE
      - RW
      - 0
-     - [11:0] THR (S12F8 magnitude), [27:16] HOLD decisions
+     - [11:0] THR (S12F8 magnitude, 0 disables), [27:16] HOLD decisions
    * - 0x0BC
      - EC_CFG
      - RW

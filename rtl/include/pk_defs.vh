@@ -109,4 +109,12 @@ localparam [2:0] PK_SEQ_SYNC = 3'd3;
 localparam [2:0] PK_SEQ_TRAIN = 3'd4;
 localparam [2:0] PK_SEQ_DATA = 3'd5;
 localparam [2:0] PK_SEQ_FAIL = 3'd6;
+
+// ADAPTATION
+localparam integer PK_ERR_W = 12;  // port error S12F8, the LMS error
+localparam integer PK_SENS_W = 32;  // sensitivities and gradient factors S32F12
+localparam integer PK_SENS_F = 12;
+localparam integer PK_POLE_EXT = 8;  // extra pole fraction bits kept by the engine
+localparam integer PK_POLE_EXT_W = PK_WORD_W + PK_POLE_EXT;  // S32F30
+localparam integer PK_BANK_AW = 6;  // bank word index
 // verilator lint_on UNUSEDPARAM

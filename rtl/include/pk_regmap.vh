@@ -180,4 +180,48 @@ localparam [23:0] PK_BUDGET_DATA_RESET = 24'h01_0000;
 localparam [31:0] PK_GEAR_MASK = 32'h000F_FFFF;
 localparam [31:0] PK_GEAR_LEN_MASK = 32'h3FFF_FFFF;
 localparam [31:0] PK_FREEZE_MASK = 32'h0FFF_0FFF;
+
+// FIELDS OF THE CONFIGURATION REGISTERS
+localparam integer PK_AGC_GEAR_SH0_LSB = 0;
+localparam integer PK_AGC_GEAR_SH1_LSB = 5;
+localparam integer PK_AGC_GEAR_SH_W = 5;
+localparam integer PK_AGC_GEAR_LEN0_LSB = 16;
+localparam integer PK_AGC_GEAR_LEN0_W = 16;
+localparam integer PK_BLW_MU_LSB = 0;
+localparam integer PK_BLW_MU_W = 5;
+localparam integer PK_BLW_LEAK_LSB = 8;
+localparam integer PK_BLW_LEAK_W = 5;
+localparam integer PK_TRAIN_MIN_LSB = 0;
+localparam integer PK_TRAIN_MIN_W = 16;
+localparam integer PK_TRAIN_VERIFY_LSB = 16;
+localparam integer PK_TRAIN_VERIFY_W = 8;
+localparam integer PK_TAIL_N1_LSB = 0;  // start count minus one
+localparam integer PK_TAIL_N2_LSB = 4;
+localparam integer PK_TAIL_NB_LSB = 8;
+localparam integer PK_TAIL_N_W = 4;
+localparam integer PK_TAIL_T1_EN = 16;
+localparam integer PK_TAIL_T2_EN = 17;
+localparam integer PK_TAIL_TB_EN = 18;
+localparam integer PK_TAIL_SAT_LIMIT_LSB = 24;
+localparam integer PK_TAIL_SAT_LIMIT_W = 8;
+
+// ADAPTATION FIELDS
+localparam integer PK_ADAPT_FFE = 0;  // group enables
+localparam integer PK_ADAPT_DFE = 1;
+localparam integer PK_ADAPT_GAIN = 2;
+localparam integer PK_ADAPT_POLE = 3;
+localparam integer PK_ADAPT_BLIND = 4;  // FFE and DFE in BLIND and SYNC
+localparam integer PK_ADAPT_TRACK = 5;  // every group in DATA
+localparam integer PK_ADAPT_GAIN_START_LSB = 8;  // units of 64 decisions in TRAIN
+localparam integer PK_ADAPT_POLE_START_LSB = 16;
+localparam integer PK_ADAPT_START_W = 8;
+localparam [31:0] PK_ADAPT_CFG_MASK = 32'h00FF_FF3F;
+localparam integer PK_GEARS = 4;
+localparam integer PK_GEAR_SH_W = 5;  // gear g at [5g+4:5g]
+localparam integer PK_GEAR_LEN_W = 10;  // length l at [10l+9:10l], units of 64 decisions
+localparam integer PK_GEAR_LEN_UNIT = 64;
+localparam integer PK_FREEZE_THR_LSB = 0;
+localparam integer PK_FREEZE_THR_W = 12;
+localparam integer PK_FREEZE_HOLD_LSB = 16;
+localparam integer PK_FREEZE_HOLD_W = 12;
 // verilator lint_on UNUSEDPARAM
