@@ -1,15 +1,24 @@
 // Echo canceller bypass: the ADC sample moved to the residual format, one register later.
 module pk_ec_bypass (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        dp_restart,
-    input  wire        in_valid,
-    input  wire [11:0] in_sample,
-    output wire        ec_valid,
-    output wire [15:0] ec_resid
+    clk,
+    rst_n,
+    dp_restart,
+    in_valid,
+    in_sample,
+    ec_valid,
+    ec_resid
 );
 
   `include "pk_defs.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire dp_restart;
+  input wire in_valid;
+  input wire [PK_ADC_W-1:0] in_sample;
+  output wire ec_valid;
+  output wire [PK_RES_W-1:0] ec_resid;
 
   localparam integer EC_SHIFT = PK_RES_F - PK_ADC_F;
   localparam integer EC_EXT = PK_RES_W - PK_ADC_W - EC_SHIFT;

@@ -1,32 +1,57 @@
 // Line conditioner: AGC gain and baseline wander subtraction with their control loops.
 module pk_lc (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        dp_restart,
-    input  wire        ec_valid,
-    input  wire [15:0] ec_resid,
-    input  wire [15:0] cfg_agc_target,
-    input  wire [ 4:0] cfg_agc_sh0,
-    input  wire [ 4:0] cfg_agc_sh1,
-    input  wire [15:0] cfg_agc_len0,
-    input  wire        cfg_agc_gain_wr,
-    input  wire [15:0] cfg_agc_gain,
-    input  wire        cfg_blw_en,
-    input  wire [ 4:0] cfg_blw_mu,
-    input  wire [ 4:0] cfg_blw_leak,
-    input  wire        seq_agc_enable,
-    input  wire        seq_agc_start,
-    input  wire        dfe_err_valid,
-    input  wire [23:0] dfe_err_loop,
-    output wire        lc_valid,
-    output wire [15:0] lc_sample,
-    output wire [15:0] lc_agc_gain,
-    output wire [23:0] lc_blw_est,
-    output wire        lc_sat_evt
+    clk,
+    rst_n,
+    dp_restart,
+    ec_valid,
+    ec_resid,
+    cfg_agc_target,
+    cfg_agc_sh0,
+    cfg_agc_sh1,
+    cfg_agc_len0,
+    cfg_agc_gain_wr,
+    cfg_agc_gain,
+    cfg_blw_en,
+    cfg_blw_mu,
+    cfg_blw_leak,
+    seq_agc_enable,
+    seq_agc_start,
+    dfe_err_valid,
+    dfe_err_loop,
+    lc_valid,
+    lc_sample,
+    lc_agc_gain,
+    lc_blw_est,
+    lc_sat_evt
 );
 
   `include "pk_defs.vh"
   `include "pk_regmap.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire dp_restart;
+  input wire ec_valid;
+  input wire [PK_RES_W-1:0] ec_resid;
+  input wire [PK_AGC_TARGET_W-1:0] cfg_agc_target;
+  input wire [PK_AGC_GEAR_SH_W-1:0] cfg_agc_sh0;
+  input wire [PK_AGC_GEAR_SH_W-1:0] cfg_agc_sh1;
+  input wire [PK_AGC_GEAR_LEN0_W-1:0] cfg_agc_len0;
+  input wire cfg_agc_gain_wr;
+  input wire [PK_AGC_GW-1:0] cfg_agc_gain;
+  input wire cfg_blw_en;
+  input wire [PK_BLW_MU_W-1:0] cfg_blw_mu;
+  input wire [PK_BLW_LEAK_W-1:0] cfg_blw_leak;
+  input wire seq_agc_enable;
+  input wire seq_agc_start;
+  input wire dfe_err_valid;
+  input wire [PK_LOOP_W-1:0] dfe_err_loop;
+  output wire lc_valid;
+  output wire [PK_SMP_W-1:0] lc_sample;
+  output wire [PK_AGC_GW-1:0] lc_agc_gain;
+  output wire [PK_BLW_W-1:0] lc_blw_est;
+  output wire lc_sat_evt;
 
   // WIDTHS AND SHIFTS
   localparam integer LC_PROD_W = PK_RES_W + PK_AGC_GW + 1;  // signed residual times unsigned gain

@@ -1,9 +1,14 @@
 // Reset synchronizer: asynchronous assertion, deassertion on the second edge.
 module pk_rst_sync (
-    input  wire clk,
-    input  wire rst_n,
-    output wire rst_n_sync
+    clk,
+    rst_n,
+    rst_n_sync
 );
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  output wire rst_n_sync;
 
   reg [1:0] sync_q;
 

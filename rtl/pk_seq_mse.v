@@ -1,22 +1,35 @@
 // Leaky mean of the squared decision error and the SNR derived from it.
 module pk_seq_mse (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        seq_restart,
-    input  wire        seq_update,
-    input  wire [11:0] dec_error,
-    input  wire [ 3:0] cfg_mse_shift,
-    input  wire        mon_rollback_done,
-    input  wire [23:0] mon_good_mse,
-    output reg  [23:0] seq_mse,
-    output reg         seq_mse_valid,
-    output reg  [15:0] seq_snr
+    clk,
+    rst_n,
+    seq_restart,
+    seq_update,
+    dec_error,
+    cfg_mse_shift,
+    mon_rollback_done,
+    mon_good_mse,
+    seq_mse,
+    seq_mse_valid,
+    seq_snr
 );
 
   // The shared include carries constants of every unit.
   // verilator lint_off UNUSEDPARAM
   `include "pk_defs.vh"
   // verilator lint_on UNUSEDPARAM
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire seq_restart;
+  input wire seq_update;
+  input wire [PK_SOFT_W-1:0] dec_error;
+  input wire [PK_MSE_SHIFT_W-1:0] cfg_mse_shift;
+  input wire mon_rollback_done;
+  input wire [PK_MSE_W-1:0] mon_good_mse;
+  output reg [PK_MSE_W-1:0] seq_mse;
+  output reg seq_mse_valid;
+  output reg [PK_SNR_W-1:0] seq_snr;
 
   localparam integer SHIFT_W = 4;
   localparam integer SHIFT_MAX = 8;  // MSE_CFG.SHIFT is 4 to 8

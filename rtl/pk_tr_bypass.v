@@ -1,20 +1,34 @@
 // Timing recovery bypass: a delay matched to the interpolator, with interpolant and symbol strobes.
 module pk_tr_bypass (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        dp_restart,
-    input  wire [ 4:0] cfg_cursor,
-    input  wire        lc_valid,
-    input  wire [15:0] lc_sample,
-    output wire        tr_ip_valid,
-    output wire [15:0] tr_ip_value,
-    output wire [ 7:0] tr_ip_num,
-    output wire        tr_sym_pre,
-    output wire        tr_sym_fin,
-    output wire [ 7:0] tr_sym_num
+    clk,
+    rst_n,
+    dp_restart,
+    cfg_cursor,
+    lc_valid,
+    lc_sample,
+    tr_ip_valid,
+    tr_ip_value,
+    tr_ip_num,
+    tr_sym_pre,
+    tr_sym_fin,
+    tr_sym_num
 );
 
   `include "pk_defs.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire dp_restart;
+  input wire [PK_CURSOR_W-1:0] cfg_cursor;
+  input wire lc_valid;
+  input wire [PK_SMP_W-1:0] lc_sample;
+  output wire tr_ip_valid;
+  output wire [PK_SMP_W-1:0] tr_ip_value;
+  output wire [PK_NUM_W-1:0] tr_ip_num;
+  output wire tr_sym_pre;
+  output wire tr_sym_fin;
+  output wire [PK_NUM_W-1:0] tr_sym_num;
 
   // Samples are at least 16 cycles apart, so three slots cover the 36-cycle delay.
   localparam integer TR_SLOTS = 3;

@@ -32,6 +32,7 @@ localparam integer PK_RES_F = 14;
 localparam integer PK_SMP_W = 16;  // conditioned sample and interpolant S16F10
 localparam integer PK_SMP_F = 10;
 localparam integer PK_NUM_W = 8;  // interpolant running number, modulo 256
+localparam integer PK_CURSOR_W = 5;  // cursor tap K
 localparam integer PK_LOOP_W = 24;  // FFE output, loop values, error S24F16
 localparam integer PK_LOOP_F = 16;
 localparam integer PK_SOFT_W = 12;  // soft value and error ports S12F8
@@ -82,11 +83,13 @@ localparam integer PK_AGC_PWR_W = 24;  // mean |u| U24F18
 localparam integer PK_AGC_PWR_SH = 6;  // power detector leak shift
 localparam integer PK_BLW_W = 24;  // baseline estimate S24F18
 localparam integer PK_BLW_F = 18;
+localparam integer PK_AGC_TARGET_W = 16;  // target of mean |u|, U16F10
 
 // MSE AND SNR
 localparam integer PK_MSE_W = 24;  // leaky mean of e^2, U24F16
 localparam integer PK_MSE_F = 16;
 localparam integer PK_SNR_W = 16;  // SNR in dB, S16F8
+localparam integer PK_MSE_SHIFT_W = 4;  // averaging shift m
 localparam integer PK_RELOCK_SYMS = 2000;
 
 // TRAINING
