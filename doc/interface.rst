@@ -878,7 +878,8 @@ sections together. Each section counts the symbols in a row in which its state
 saturated. When the count of a section reaches TAIL_CFG.SAT_LIMIT in symbol k
 (a limit of 0 disables this watch), the section is cleared: o[k] still uses the
 saturated s[k], but the state kept for symbol k + 1 is 0 (both stored states of
-the biquad), its sensitivities are cleared and its count restarts. With
+the biquad), symbol k + 1 computes the section's sensitivities from zero (see
+"Adaptation") and its count restarts. With
 STATUS.SNAP_VALID set, the same event arms a rollback that lands at boundary
 k + 1. Without it the section is only cleared. The other sections keep their
 states.
@@ -914,7 +915,9 @@ sections (i = 1, 2) and the biquad:
     sigma_i[k] = sat(floor(s_i[k-1] / 2^4) + rnd(p_i * sigma_i[k-1], 22), 32)
     alpha[k]   = sat(rnd(-a1 * alpha[k-1] - a2 * alpha[k-2], 22) - floor(s_b[k-1] / 2^4), 32)
 
-Here s[k-1] is the state kept for symbol k (zero after a clear). alpha[k] is
+Here s[k-1] is the state kept for symbol k, and after a clear of the section in
+symbol k - 1 the recursion starts from sigma_i[k-1] = 0 (alpha[k-1] =
+alpha[k-2] = 0 for the biquad) as well. alpha[k] is
 the sensitivity of s[k] to a1 and alpha[k-1] the one to a2. Because the
 recursion runs on a1 and a2 themselves, it stays finite and exact when the
 biquad roots merge into a repeated root. A disabled section has zero
