@@ -1,24 +1,27 @@
-# TOP AND SNAPSHOT
-# The synth and pnr targets set both, for the whole block or for one unit.
+# DESIGN
 SYN_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYN_REPO := $(abspath $(SYN_CONFIG_DIR)/..)
 
+# Build as EC_TR_BIQUAD, and the top: the whole block or one unit
+SYN_BUILD ?= 1_1_1
 SYN_TOP ?= pk_dfe_top
-SYN_SRC ?= $(SYN_REPO)/build/syn/$(SYN_TOP)/src
+SYN_FIELDS := $(subst _, ,$(SYN_BUILD))
+SYN_EC := $(word 1,$(SYN_FIELDS))
+SYN_TR := $(word 2,$(SYN_FIELDS))
+SYN_BQ := $(word 3,$(SYN_FIELDS))
 
-# DESIGN
 export PLATFORM = asap7
 export DESIGN_NAME = $(SYN_TOP)
-export DESIGN_NICKNAME = $(SYN_TOP)
-
-export VERILOG_FILES = $(addprefix $(SYN_SRC)/,$(shell grep -E '^[^+#/]' $(SYN_SRC)/rtl/pk_dfe.f 2>/dev/null))
-export VERILOG_INCLUDE_DIRS = $(SYN_SRC)/rtl/include
+export DESIGN_NICKNAME = $(SYN_TOP)_$(SYN_BUILD)
+export VERILOG_FILES = $(addprefix $(SYN_REPO)/,$(shell grep -E '^[^+#/]' $(SYN_REPO)/rtl/pk_dfe.f))
+export VERILOG_INCLUDE_DIRS = $(SYN_REPO)/rtl/include
 export SDC_FILE = $(SYN_CONFIG_DIR)/constraint.sdc
 
-# Shipped build, only the parameters the chosen top declares
-SYN_PARAMS_pk_dfe_top = EC_ENABLE 0 TR_ENABLE 0 BIQUAD_ENABLE 1
-SYN_PARAMS_pk_regs = EC_ENABLE 0 TR_ENABLE 0 BIQUAD_ENABLE 1
-SYN_PARAMS_pk_mon = BIQUAD_ENABLE 1
+SYN_PARAMS_pk_dfe_top = EC_ENABLE $(SYN_EC) TR_ENABLE $(SYN_TR) BIQUAD_ENABLE $(SYN_BQ)
+SYN_PARAMS_pk_regs = $(SYN_PARAMS_pk_dfe_top)
+SYN_PARAMS_pk_dfe = BIQUAD_ENABLE $(SYN_BQ)
+SYN_PARAMS_pk_mon = BIQUAD_ENABLE $(SYN_BQ)
+SYN_PARAMS_pk_adapt = TR_ENABLE $(SYN_TR) BIQUAD_ENABLE $(SYN_BQ)
 export VERILOG_TOP_PARAMS = $(SYN_PARAMS_$(SYN_TOP))
 
 # SYNTHESIS
