@@ -1,77 +1,105 @@
 // Coefficient bank manager and stability monitor.
+`include "pk_consts.vh"
+
 module pk_mon #(
-    parameter integer BIQUAD_ENABLE = 1
+    parameter integer BIQUAD_ENABLE = 1,
+    parameter integer WR_LANES = 4
 ) (
-    clk,
-    rst_n,
-    dp_restart,
-    tr_sym_pre,
-    regs_shadow,
-    regs_commit_req,
-    regs_capture_req,
-    regs_rollback_req,
-    regs_rmax_wr,
-    regs_rmax,
-    regs_ffe_mask,
-    regs_dfe_mask,
-    regs_tail_cfg,
-    cfg_snap_en,
-    cfg_thr_snap,
-    cfg_snap_count,
-    cfg_mse_shift,
-    seq_state,
-    seq_mse,
-    seq_mse_valid,
-    seq_lock,
-    seq_rollback_req,
-    mon_bank_a,
-    mon_ffe_mask,
-    mon_dfe_mask,
-    mon_tail_cfg,
-    mon_rmax,
-    mon_commit_pend,
-    mon_capture_pend,
-    mon_rollback_pend,
-    mon_rmax_pend,
-    mon_commit_done,
-    mon_commit_refused,
-    mon_capture_done,
-    mon_rollback_done,
-    mon_rmax_done,
-    mon_snap_valid,
-    mon_good_mse
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           dp_restart,
+    input  wire                           tr_sym_pre,
+    input  wire [          PK_BANK_W-1:0] regs_shadow,
+    input  wire                           regs_commit_req,
+    input  wire                           regs_capture_req,
+    input  wire                           regs_rollback_req,
+    input  wire                           regs_rmax_wr,
+    input  wire [          PK_RMAX_W-1:0] regs_rmax,
+    input  wire [        PK_FFE_TAPS-1:0] regs_ffe_mask,
+    input  wire [        PK_DFE_TAPS-1:0] regs_dfe_mask,
+    input  wire [           PK_REG_W-1:0] regs_tail_cfg,
+    input  wire                           cfg_snap_en,
+    input  wire [           PK_MSE_W-1:0] cfg_thr_snap,
+    input  wire [    PK_SNAP_COUNT_W-1:0] cfg_snap_count,
+    input  wire [     PK_MSE_SHIFT_W-1:0] cfg_mse_shift,
+    input  wire                           cfg_reject_mode,
+    input  wire [           PK_SEQ_W-1:0] seq_state,
+    input  wire [           PK_MSE_W-1:0] seq_mse,
+    input  wire                           seq_mse_valid,
+    input  wire                           seq_lock,
+    input  wire                           seq_rollback_req,
+    input  wire                           dfe_tail_rb_req,
+    input  wire [           WR_LANES-1:0] adapt_wr_en,
+    input  wire [WR_LANES*PK_BANK_AW-1:0] adapt_wr_idx,
+    input  wire [ WR_LANES*PK_WORD_W-1:0] adapt_wr_data,
+    input  wire                           adapt_prop,
+    output reg  [          PK_BANK_W-1:0] mon_bank_a,
+    output reg  [        PK_FFE_TAPS-1:0] mon_ffe_mask,
+    output reg  [        PK_DFE_TAPS-1:0] mon_dfe_mask,
+    output reg  [           PK_REG_W-1:0] mon_tail_cfg,
+    output reg  [          PK_RMAX_W-1:0] mon_rmax,
+    output wire                           mon_commit_pend,
+    output wire                           mon_capture_pend,
+    output wire                           mon_rollback_pend,
+    output wire                           mon_rmax_pend,
+    output reg                            mon_commit_done,
+    output reg                            mon_commit_refused,
+    output reg                            mon_capture_done,
+    output reg                            mon_rollback_done,
+    output reg                            mon_rmax_done,
+    output reg                            mon_snap_valid,
+    output reg  [           PK_MSE_W-1:0] mon_good_mse,
+    output wire                           mon_capture_take,
+    output reg  [          PK_BANK_W-1:0] mon_capture_bank,
+    output wire                           mon_bnd,
+    output wire                           mon_rb_land,
+    output wire                           mon_prop_take,
+    output wire                           mon_a_reload,
+    output reg                            evt_project,
+    output reg                            evt_reject
 );
 
-  `include "pk_defs.vh"
-  `include "pk_regmap.vh"
-
-  localparam integer RMAX_W = 22;
-  localparam integer RSQ_W = 2 * RMAX_W;
-  localparam integer RMAX_HALF_W = RMAX_W / 2;
-  localparam integer INV_W = 24;
-  localparam integer TAIL_W = 32;
-  localparam integer SNAP_COUNT_W = 16;
-  localparam integer SHIFT_W = 4;
+  localparam integer RSQ_W = 2 * PK_RMAX_W;
+  localparam integer RMAX_HALF_W = PK_RMAX_W / 2;
   localparam integer SNAP_W = 18;  // decision count up to 4 * 2^15
   localparam integer AGE_W = 4;
-  localparam integer POLES_W = 4 * PK_WORD_W;
+  localparam integer POLES_W = PK_POLES * PK_WORD_W;
   localparam integer POLE_LSB = PK_BK_P1 * PK_WORD_W;
   localparam integer BK_GB = PK_BK_GAIN + 2;
+
+  // Window counter, 0 outside a window
+  localparam integer WIN_W = $clog2(PK_WIN_LEN);
+  localparam integer WIN_END = PK_WIN_LEN - 1;
+  localparam [WIN_W-1:0] WIN_IDLE = 0;
+  localparam [WIN_W-1:0] WIN_FIRST = 1;
+  localparam [WIN_W-1:0] WIN_LAST = WIN_END[WIN_W-1:0];
+
+  // Projection lane, one slot per bank that keeps its own copy
+  localparam integer LANE_W = 2;
+  localparam [LANE_W-1:0] LANE_A = 0;
+  localparam [LANE_W-1:0] LANE_C = 1;
+  localparam [LANE_W-1:0] LANE_G = 2;
+  localparam integer LANE_BANKS = 3;
 
   // Latencies of pk_mon_project and pk_mon_region, input cycle to result cycle
   localparam integer PROJECT_LAT = 5;
   localparam integer REGION_LAT = 4;
   localparam integer RETEST_LAT = PROJECT_LAT + REGION_LAT;
-  // Every bank has been sampled within four cycles, and its retest result is
+  // Every bank has been sampled within three cycles, and its retest result is
   // registered one cycle after the region test finishes.
-  localparam integer LANE_READY = RETEST_LAT + 4;
+  localparam integer LANE_READY = RETEST_LAT + LANE_BANKS + 1;
 
-  localparam integer WIN_LAST = PK_WIN_LEN - 1;
-  localparam [3:0] COMMIT_READY = 4'd8;  // cycles from the request to the test result
+  localparam integer COMMIT_AGE_W = 4;
+  localparam [COMMIT_AGE_W-1:0] COMMIT_READY = 8;  // cycles from the request to the test result
+  localparam [COMMIT_AGE_W-1:0] COMMIT_FIRST = 1;
   localparam [PK_MSE_W-1:0] GOOD_MSE_RESET = (1 << 22) - 1;
-  localparam [RSQ_W-1:0] RSQ_RESET = {{RMAX_W{1'b0}}, PK_RMAX_MAX} * {{RMAX_W{1'b0}}, PK_RMAX_MAX};
-  localparam [RSQ_W:0] INV_FULL = {1'b1, {RSQ_W{1'b0}}} / {{(RSQ_W + 1 - RMAX_W) {1'b0}}, PK_RMAX_MAX};
-  localparam [INV_W-1:0] INV_RESET = INV_FULL[INV_W-1:0];  // 2^44 / rmax at reset
+  localparam [RSQ_W-1:0] RSQ_RESET = {{PK_RMAX_W{1'b0}}, PK_RMAX_MAX} *
+      {{PK_RMAX_W{1'b0}}, PK_RMAX_MAX};
+  localparam [PK_RMAX_W-1:0] K2M1_RESET = RSQ_RESET[RSQ_W-1:PK_POLE_F] -
+      {{(PK_RMAX_W - 1) {1'b0}}, (RSQ_RESET[PK_POLE_F-1:0] == {PK_POLE_F{1'b0}})};
+  localparam [RSQ_W:0] INV_FULL = {1'b1, {RSQ_W{1'b0}}} /
+      {{(RSQ_W + 1 - PK_RMAX_W) {1'b0}}, PK_RMAX_MAX};
+  localparam [PK_INV_W-1:0] INV_RESET = INV_FULL[PK_INV_W-1:0];  // 2^44 / rmax at reset
 
   // Biquad words read as zero in every bank of a build without the biquad
   localparam [PK_BANK_W-1:0] WORD_ONES = {{(PK_BANK_W - PK_WORD_W) {1'b0}}, {PK_WORD_W{1'b1}}};
@@ -79,58 +107,17 @@ module pk_mon #(
       (WORD_ONES << (PK_BK_A1 * PK_WORD_W)) | (WORD_ONES << (PK_BK_A2 * PK_WORD_W));
   localparam [PK_BANK_W-1:0] BANK_KEEP = (BIQUAD_ENABLE != 0) ? {PK_BANK_W{1'b1}} : ~BIQUAD_WORDS;
 
-  input wire clk;
-  input wire rst_n;
-  input wire dp_restart;
-  input wire tr_sym_pre;
-  input wire [PK_BANK_W-1:0] regs_shadow;
-  input wire regs_commit_req;
-  input wire regs_capture_req;
-  input wire regs_rollback_req;
-  input wire regs_rmax_wr;
-  input wire [RMAX_W-1:0] regs_rmax;
-  input wire [PK_FFE_TAPS-1:0] regs_ffe_mask;
-  input wire [PK_DFE_TAPS-1:0] regs_dfe_mask;
-  input wire [TAIL_W-1:0] regs_tail_cfg;
-  input wire cfg_snap_en;
-  input wire [PK_MSE_W-1:0] cfg_thr_snap;
-  input wire [SNAP_COUNT_W-1:0] cfg_snap_count;
-  input wire [SHIFT_W-1:0] cfg_mse_shift;
-  input wire [PK_SEQ_W-1:0] seq_state;
-  input wire [PK_MSE_W-1:0] seq_mse;
-  input wire seq_mse_valid;
-  input wire seq_lock;
-  input wire seq_rollback_req;
-  output reg [PK_BANK_W-1:0] mon_bank_a;
-  output reg [PK_FFE_TAPS-1:0] mon_ffe_mask;
-  output reg [PK_DFE_TAPS-1:0] mon_dfe_mask;
-  output reg [TAIL_W-1:0] mon_tail_cfg;
-  output reg [RMAX_W-1:0] mon_rmax;
-  output wire mon_commit_pend;
-  output wire mon_capture_pend;
-  output wire mon_rollback_pend;
-  output wire mon_rmax_pend;
-  output reg mon_commit_done;
-  output reg mon_commit_refused;
-  output reg mon_capture_done;
-  output reg mon_rollback_done;
-  output reg mon_rmax_done;
-  output reg mon_snap_valid;
-  output reg [PK_MSE_W-1:0] mon_good_mse;
-
   // BOUNDARY
-  reg [2:0] mon_win_cnt;  // window cycle after the pre strobe, 0 when idle
-  wire mon_bnd;
+  reg [WIN_W-1:0] mon_win_cnt;  // window cycle after the pre strobe
   wire mon_edge;
 
   // ROLLBACK
   reg mon_rb_armed;
   wire mon_rb_req;
-  wire mon_rb_land;
 
   // COMMIT AND CAPTURE
   reg mon_commit_act;
-  reg [3:0] mon_commit_age;
+  reg [COMMIT_AGE_W-1:0] mon_commit_age;
   reg mon_capture_act;
   wire [PK_BANK_W-1:0] mon_shadow;
   wire mon_commit_ok;
@@ -138,6 +125,17 @@ module pk_mon #(
   wire mon_commit_take;
   wire mon_commit_refuse;
   wire mon_capture_due;
+
+  // PROPOSALS
+  wire mon_prop_ready;
+  wire mon_prop_ok;
+  wire mon_prop_fix_ok;
+  wire [POLES_W-1:0] mon_prop_poles;
+  wire mon_prop_due;
+  wire mon_prop_drop;
+  wire mon_prop_pass;
+  wire mon_prop_fix;
+  wire mon_prop_fail;
 
   // SNAPSHOTS
   reg mon_snap_full;
@@ -154,23 +152,26 @@ module pk_mon #(
 
   // RMAX CHANGE
   reg mon_rmax_act;
-  reg [RMAX_W-1:0] mon_rmax_new;
+  reg [PK_RMAX_W-1:0] mon_rmax_new;
   reg [RSQ_W-1:0] mon_rsq_q;  // rmax^2 in force
-  reg [RMAX_W+RMAX_HALF_W-1:0] mon_rsq_hi_s1;
-  reg [RMAX_W+RMAX_HALF_W-1:0] mon_rsq_lo_s1;
+  reg [PK_RMAX_W-1:0] mon_k2m1_q;  // ceil(rmax^2 / 2^22) - 1 in force
+  reg [PK_INV_W-1:0] mon_inv_q;  // INV in force
+  reg [PK_RMAX_W+RMAX_HALF_W-1:0] mon_rsq_hi_s1;
+  reg [PK_RMAX_W+RMAX_HALF_W-1:0] mon_rsq_lo_s1;
   reg [RSQ_W-1:0] mon_rsq_new_s2;
-  reg [RMAX_W-1:0] mon_k2m1_s3;  // ceil(rmax^2 / 2^22) - 1
-  reg [1:0] mon_lane_sel;
+  reg [PK_RMAX_W-1:0] mon_k2m1_s3;
+  reg [LANE_W-1:0] mon_lane_sel;
+  reg [RETEST_LAT*LANE_W-1:0] mon_lane_hist;  // slot i holds the select of i + 1 cycles ago
   reg [AGE_W-1:0] mon_lane_age;
   reg [POLES_W-1:0] mon_lane_in;
-  reg [4*POLES_W-1:0] mon_res_poles;
-  reg [3:0] mon_res_pass;
+  reg [LANE_BANKS*POLES_W-1:0] mon_res_poles;
+  reg [LANE_BANKS-1:0] mon_res_pass;
   wire mon_inv_valid;
-  wire [INV_W-1:0] mon_inv;
+  wire [PK_INV_W-1:0] mon_inv;
   wire [POLES_W-1:0] mon_proj_poles;
   wire mon_retest_pass;
-  wire [1:0] mon_proj_bank;
-  wire [1:0] mon_retest_bank;
+  wire [LANE_W-1:0] mon_proj_bank;
+  wire [LANE_W-1:0] mon_retest_bank;
   wire mon_bank_load;
   wire mon_rmax_land;
 
@@ -179,38 +180,39 @@ module pk_mon #(
   reg [PK_BANK_W-1:0] mon_bank_c;
   reg [PK_BANK_W-1:0] mon_bank_g;
   reg [PK_BANK_W-1:0] mon_a_proj;
-  reg [PK_BANK_W-1:0] mon_p_proj;
   reg [PK_BANK_W-1:0] mon_c_proj;
   reg [PK_BANK_W-1:0] mon_g_proj;
   reg [PK_BANK_W-1:0] mon_a_next;
-  reg [PK_BANK_W-1:0] mon_p_next;
+  reg [PK_BANK_W-1:0] mon_p_write;
   wire [PK_BANK_W-1:0] mon_c_next;
   wire [PK_BANK_W-1:0] mon_g_next;
-  wire mon_ap_load;
   wire mon_c_load;
   wire mon_g_load;
 
   // BOUNDARY
   // There are no symbols in restart, so a window cut by it has no boundary.
-  assign mon_bnd  = (mon_win_cnt == WIN_LAST[2:0]) && !dp_restart;
+  assign mon_bnd  = (mon_win_cnt == WIN_LAST) && !dp_restart;
   assign mon_edge = mon_bnd || dp_restart;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_win_cnt <= 3'd0;
+      mon_win_cnt <= WIN_IDLE;
     end else if (dp_restart) begin
-      mon_win_cnt <= 3'd0;
+      mon_win_cnt <= WIN_IDLE;
     end else if (tr_sym_pre) begin
-      mon_win_cnt <= 3'd1;
-    end else if (mon_win_cnt == WIN_LAST[2:0]) begin
-      mon_win_cnt <= 3'd0;
-    end else if (mon_win_cnt != 3'd0) begin
-      mon_win_cnt <= mon_win_cnt + 3'd1;
+      mon_win_cnt <= WIN_FIRST;
+    end else if (mon_win_cnt == WIN_LAST) begin
+      mon_win_cnt <= WIN_IDLE;
+    end else if (mon_win_cnt != WIN_IDLE) begin
+      mon_win_cnt <= mon_win_cnt + WIN_FIRST;
     end
   end
 
   // ROLLBACK
-  assign mon_rb_req  = regs_rollback_req || (seq_rollback_req && mon_snap_valid);
+  // Every cause but the command needs a valid snapshot, which the register
+  // block already demands of the command.
+  assign mon_rb_req = regs_rollback_req ||
+      (mon_snap_valid && (seq_rollback_req || dfe_tail_rb_req || mon_prop_fail));
   assign mon_rb_land = mon_rb_armed && mon_bnd;
 
   always @(posedge clk or negedge rst_n) begin
@@ -250,16 +252,16 @@ module pk_mon #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mon_commit_act  <= 1'b0;
-      mon_commit_age  <= 4'd0;
+      mon_commit_age  <= {COMMIT_AGE_W{1'b0}};
       mon_capture_act <= 1'b0;
     end else begin
       if (regs_commit_req) begin
         mon_commit_act <= 1'b1;
-        mon_commit_age <= 4'd1;
+        mon_commit_age <= COMMIT_FIRST;
       end else if (mon_commit_due) begin
         mon_commit_act <= 1'b0;
       end else if (mon_commit_act && (mon_commit_age != COMMIT_READY)) begin
-        mon_commit_age <= mon_commit_age + 4'd1;
+        mon_commit_age <= mon_commit_age + COMMIT_FIRST;
       end
 
       if (regs_capture_req) begin
@@ -269,6 +271,39 @@ module pk_mon #(
       end
     end
   end
+
+  // PROPOSAL TEST
+  // The test runs under the rmax in force. An rmax change lands only at a
+  // boundary, which ends the proposal anyway.
+  pk_mon_prop u_prop (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_clear (mon_edge),
+      .in_start (adapt_prop),
+      .in_poles (mon_bank_p[POLE_LSB+:POLES_W]),
+      .in_rmax  (mon_rmax),
+      .in_rsq   (mon_rsq_q),
+      .in_k2m1  (mon_k2m1_q),
+      .in_inv   (mon_inv_q),
+      .out_ready(mon_prop_ready),
+      .out_pass (mon_prop_ok),
+      .out_fix  (mon_prop_fix_ok),
+      .out_poles(mon_prop_poles)
+  );
+
+  // PROPOSAL OUTCOME, EVENT 5
+  // A proposal still under test at its boundary cannot be applied. The engine
+  // skips the symbols for which that could happen, and the checker watches it.
+  assign mon_prop_due = mon_prop_ready && mon_bnd;
+  assign mon_prop_drop = mon_rmax_land || mon_rb_land || mon_commit_take;
+  assign mon_prop_pass = mon_prop_due && !mon_prop_drop && mon_prop_ok;
+  assign mon_prop_fix = mon_prop_due && !mon_prop_drop && !mon_prop_ok && !cfg_reject_mode &&
+      mon_prop_fix_ok;
+  assign mon_prop_fail = mon_prop_due && !mon_prop_drop && !mon_prop_ok &&
+      (cfg_reject_mode || !mon_prop_fix_ok);
+
+  assign mon_prop_take = mon_prop_pass;
+  assign mon_a_reload = mon_bnd && (mon_rmax_land || mon_rb_land || mon_commit_take || mon_prop_fix);
 
   // SNAPSHOTS
   assign mon_snap_floor = {{(SNAP_W - 3) {1'b0}}, 3'b100} << cfg_mse_shift;
@@ -344,15 +379,16 @@ module pk_mon #(
   // The square settles in three cycles, long before the reciprocal is done.
   always @(posedge clk) begin
     mon_rsq_hi_s1  <= {{RMAX_HALF_W{1'b0}}, mon_rmax_new} *
-        {{RMAX_W{1'b0}}, mon_rmax_new[RMAX_W-1:RMAX_HALF_W]};
+        {{PK_RMAX_W{1'b0}}, mon_rmax_new[PK_RMAX_W-1:RMAX_HALF_W]};
     mon_rsq_lo_s1  <= {{RMAX_HALF_W{1'b0}}, mon_rmax_new} *
-        {{RMAX_W{1'b0}}, mon_rmax_new[RMAX_HALF_W-1:0]};
+        {{PK_RMAX_W{1'b0}}, mon_rmax_new[RMAX_HALF_W-1:0]};
     mon_rsq_new_s2 <= {mon_rsq_hi_s1, {RMAX_HALF_W{1'b0}}} + {{RMAX_HALF_W{1'b0}}, mon_rsq_lo_s1};
     mon_k2m1_s3    <= mon_rsq_new_s2[RSQ_W-1:PK_POLE_F] -
-        {{(RMAX_W - 1) {1'b0}}, (mon_rsq_new_s2[PK_POLE_F-1:0] == {PK_POLE_F{1'b0}})};
+        {{(PK_RMAX_W - 1) {1'b0}}, (mon_rsq_new_s2[PK_POLE_F-1:0] == {PK_POLE_F{1'b0}})};
   end
 
-  // The quotient register keeps INV of the rmax in force between changes.
+  // The quotient register holds the new INV as soon as it is done, so the
+  // proposal test reads its own copy of the INV in force.
   pk_mon_recip #(
       .INV_RESET(INV_RESET)
   ) u_recip (
@@ -365,14 +401,14 @@ module pk_mon #(
   );
 
   // PROJECTION LANE
-  // One lane visits A, P, C and G in turn and runs freely. A result counts
-  // only once every bank has been sampled after the last bank load, so the
-  // copies applied are those of the banks as they stand at the boundary.
+  // One lane visits A, C and G in turn and runs freely. P is not visited,
+  // because it takes A at every boundary. A result counts only once every
+  // bank has been sampled after the last bank load, so the copies applied are
+  // those of the banks as they stand at the boundary.
   always @(*) begin
     case (mon_lane_sel)
-      2'd0: mon_lane_in = mon_bank_a[POLE_LSB+:POLES_W];
-      2'd1: mon_lane_in = mon_bank_p[POLE_LSB+:POLES_W];
-      2'd2: mon_lane_in = mon_bank_c[POLE_LSB+:POLES_W];
+      LANE_A:  mon_lane_in = mon_bank_a[POLE_LSB+:POLES_W];
+      LANE_C:  mon_lane_in = mon_bank_c[POLE_LSB+:POLES_W];
       default: mon_lane_in = mon_bank_g[POLE_LSB+:POLES_W];
     endcase
   end
@@ -404,26 +440,28 @@ module pk_mon #(
       .out_pass(mon_retest_pass)
   );
 
-  // The select runs freely, so a result belongs to the bank that was
-  // selected one latency earlier.
-  assign mon_proj_bank   = mon_lane_sel - PROJECT_LAT[1:0];
-  assign mon_retest_bank = mon_lane_sel - RETEST_LAT[1:0];
+  // A result belongs to the bank selected one latency earlier.
+  assign mon_proj_bank   = mon_lane_hist[(PROJECT_LAT-1)*LANE_W+:LANE_W];
+  assign mon_retest_bank = mon_lane_hist[(RETEST_LAT-1)*LANE_W+:LANE_W];
 
   always @(posedge clk) begin
     mon_res_poles[mon_proj_bank*POLES_W+:POLES_W] <= mon_proj_poles;
     mon_res_pass[mon_retest_bank] <= mon_retest_pass;
   end
 
-  assign mon_bank_load = mon_rb_land || mon_commit_take || mon_snap_take || mon_snap_promote;
+  assign mon_bank_load = mon_rb_land || mon_commit_take || mon_snap_take || mon_snap_promote ||
+      mon_prop_pass || mon_prop_fix;
   assign mon_rmax_land = mon_rmax_act && mon_inv_valid && (mon_lane_age == LANE_READY[AGE_W-1:0]) &&
       mon_edge;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_lane_sel <= 2'd0;
-      mon_lane_age <= {AGE_W{1'b0}};
+      mon_lane_sel  <= LANE_A;
+      mon_lane_hist <= {(RETEST_LAT * LANE_W) {1'b0}};
+      mon_lane_age  <= {AGE_W{1'b0}};
     end else begin
-      mon_lane_sel <= mon_lane_sel + 2'd1;
+      mon_lane_sel  <= (mon_lane_sel == LANE_G) ? LANE_A : mon_lane_sel + 1'b1;
+      mon_lane_hist <= {mon_lane_hist[(RETEST_LAT-1)*LANE_W-1:0], mon_lane_sel};
       if (!mon_inv_valid || mon_bank_load) begin
         mon_lane_age <= {AGE_W{1'b0}};
       end else if (mon_lane_age != LANE_READY[AGE_W-1:0]) begin
@@ -435,58 +473,95 @@ module pk_mon #(
   // RMAX IN FORCE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_rmax  <= PK_RMAX_MAX;
-      mon_rsq_q <= RSQ_RESET;
+      mon_rmax   <= PK_RMAX_MAX;
+      mon_rsq_q  <= RSQ_RESET;
+      mon_k2m1_q <= K2M1_RESET;
+      mon_inv_q  <= INV_RESET;
     end else if (mon_rmax_land) begin
-      mon_rmax  <= mon_rmax_new;
-      mon_rsq_q <= mon_rsq_new_s2;
+      mon_rmax   <= mon_rmax_new;
+      mon_rsq_q  <= mon_rsq_new_s2;
+      mon_k2m1_q <= mon_k2m1_s3;
+      mon_inv_q  <= mon_inv;
     end
   end
 
   // BANK EVENTS IN ORDER
-  // A copy that failed its retest gets zero poles.
+  // Event 1: a copy that failed its retest gets zero poles.
   always @(*) begin
     mon_a_proj = mon_bank_a;
-    mon_p_proj = mon_bank_p;
     mon_c_proj = mon_bank_c;
     mon_g_proj = mon_bank_g;
     if (mon_rmax_land) begin
-      mon_a_proj[POLE_LSB+:POLES_W] = mon_res_pass[0] ? mon_res_poles[0*POLES_W+:POLES_W] : {POLES_W{1'b0}};
-      mon_p_proj[POLE_LSB+:POLES_W] = mon_res_pass[1] ? mon_res_poles[1*POLES_W+:POLES_W] : {POLES_W{1'b0}};
-      mon_c_proj[POLE_LSB+:POLES_W] = mon_res_pass[2] ? mon_res_poles[2*POLES_W+:POLES_W] : {POLES_W{1'b0}};
-      mon_g_proj[POLE_LSB+:POLES_W] = mon_res_pass[3] ? mon_res_poles[3*POLES_W+:POLES_W] : {POLES_W{1'b0}};
+      mon_a_proj[POLE_LSB+:POLES_W] = mon_res_pass[LANE_A] ?
+          mon_res_poles[LANE_A*POLES_W+:POLES_W] : {POLES_W{1'b0}};
+      mon_c_proj[POLE_LSB+:POLES_W] = mon_res_pass[LANE_C] ?
+          mon_res_poles[LANE_C*POLES_W+:POLES_W] : {POLES_W{1'b0}};
+      mon_g_proj[POLE_LSB+:POLES_W] = mon_res_pass[LANE_G] ?
+          mon_res_poles[LANE_G*POLES_W+:POLES_W] : {POLES_W{1'b0}};
     end
   end
 
+  // Events 2 to 5. S takes A at the boundary edge itself, as it stands
+  // before the proposal, and P takes A after all of them.
   always @(*) begin
-    mon_a_next = mon_a_proj;
-    mon_p_next = mon_p_proj;
+    mon_capture_bank = mon_a_proj;
     if (mon_rb_land) begin
-      mon_a_next = mon_g_proj;
-      mon_p_next = mon_g_proj;
+      mon_capture_bank = mon_g_proj;
     end
     if (mon_commit_take) begin
-      mon_a_next = mon_shadow;
-      mon_p_next = mon_shadow;
+      mon_capture_bank = mon_shadow;
     end
   end
 
-  // A snapshot takes A as it was before the boundary, after a projection.
-  assign mon_c_next  = mon_snap_take ? mon_a_proj : mon_c_proj;
-  assign mon_g_next  = mon_snap_promote ? mon_c_proj : mon_g_proj;
+  assign mon_capture_take = mon_capture_due;
 
-  assign mon_ap_load = mon_rmax_land || mon_rb_land || mon_commit_take;
-  assign mon_c_load  = mon_rmax_land || mon_snap_take;
-  assign mon_g_load  = mon_rmax_land || mon_snap_promote;
+  always @(*) begin
+    mon_a_next = mon_capture_bank;
+    if (mon_prop_pass) begin
+      mon_a_next = mon_bank_p;
+    end
+    if (mon_prop_fix) begin
+      mon_a_next = mon_bank_p;
+      mon_a_next[POLE_LSB+:POLES_W] = mon_prop_poles;
+    end
+  end
+
+  // Event 6: a snapshot takes A as it was before the boundary, after a projection.
+  assign mon_c_next = mon_snap_take ? mon_a_proj : mon_c_proj;
+  assign mon_g_next = mon_snap_promote ? mon_c_proj : mon_g_proj;
+  assign mon_c_load = mon_rmax_land || mon_snap_take;
+  assign mon_g_load = mon_rmax_land || mon_snap_promote;
+
+  // ADAPTATION WRITES INTO P
+  // A later lane wins when two lanes write one word.
+  always @(*) begin : p_write
+    integer lane;
+    reg [PK_BANK_AW-1:0] index;
+    mon_p_write = mon_bank_p;
+    for (lane = 0; lane < WR_LANES; lane = lane + 1) begin
+      index = adapt_wr_idx[lane*PK_BANK_AW+:PK_BANK_AW];
+      if (adapt_wr_en[lane] && (index < PK_BANK_WORDS[PK_BANK_AW-1:0])) begin
+        mon_p_write[index*PK_WORD_W+:PK_WORD_W] = adapt_wr_data[lane*PK_WORD_W+:PK_WORD_W];
+      end
+    end
+  end
 
   // BANK REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mon_bank_a <= {PK_BANK_W{1'b0}};
-      mon_bank_p <= {PK_BANK_W{1'b0}};
-    end else if (mon_ap_load) begin
+    end else if (mon_edge) begin
       mon_bank_a <= mon_a_next & BANK_KEEP;
-      mon_bank_p <= mon_p_next & BANK_KEEP;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_bank_p <= {PK_BANK_W{1'b0}};
+    end else if (mon_edge) begin
+      mon_bank_p <= mon_a_next & BANK_KEEP;
+    end else begin
+      mon_bank_p <= mon_p_write & BANK_KEEP;
     end
   end
 
@@ -511,7 +586,7 @@ module pk_mon #(
     if (!rst_n) begin
       mon_ffe_mask <= {PK_FFE_TAPS{1'b1}};
       mon_dfe_mask <= {PK_DFE_TAPS{1'b1}};
-      mon_tail_cfg <= {TAIL_W{1'b0}};
+      mon_tail_cfg <= {PK_REG_W{1'b0}};
     end else if (mon_edge) begin
       mon_ffe_mask <= regs_ffe_mask;
       mon_dfe_mask <= regs_dfe_mask;
@@ -527,12 +602,16 @@ module pk_mon #(
       mon_capture_done   <= 1'b0;
       mon_rollback_done  <= 1'b0;
       mon_rmax_done      <= 1'b0;
+      evt_project        <= 1'b0;
+      evt_reject         <= 1'b0;
     end else begin
       mon_commit_done    <= mon_commit_take;
       mon_commit_refused <= mon_commit_refuse;
       mon_capture_done   <= mon_capture_due;
       mon_rollback_done  <= mon_rb_land;
       mon_rmax_done      <= mon_rmax_land;
+      evt_project        <= mon_prop_fix;
+      evt_reject         <= mon_prop_fail;
     end
   end
 

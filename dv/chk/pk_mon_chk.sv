@@ -1,63 +1,53 @@
 // Bound assertions of the coefficient bank manager.
+`include "pk_consts.vh"
+
 module pk_mon_chk #(
-    parameter int BIQUAD_ENABLE = 1
+    parameter int BIQUAD_ENABLE = 1,
+    parameter int WR_LANES = 4
 ) (
-    clk,
-    rst_n,
-    dp_restart,
-    tr_sym_pre,
-    regs_shadow,
-    regs_commit_req,
-    regs_capture_req,
-    regs_rollback_req,
-    regs_rmax_wr,
-    seq_rollback_req,
-    mon_bank_a,
-    mon_bank_p,
-    mon_rmax,
-    mon_commit_pend,
-    mon_capture_pend,
-    mon_rollback_pend,
-    mon_rmax_pend,
-    mon_commit_done,
-    mon_commit_refused,
-    mon_capture_done,
-    mon_rollback_done,
-    mon_rmax_done,
-    mon_snap_valid
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          dp_restart,
+    input logic                          tr_sym_pre,
+    input logic [         PK_BANK_W-1:0] regs_shadow,
+    input logic                          regs_commit_req,
+    input logic                          regs_capture_req,
+    input logic                          regs_rollback_req,
+    input logic                          regs_rmax_wr,
+    input logic                          seq_rollback_req,
+    input logic [          WR_LANES-1:0] adapt_wr_en,
+    input logic                          adapt_prop,
+    input logic [         PK_BANK_W-1:0] mon_bank_a,
+    input logic [         PK_BANK_W-1:0] mon_bank_p,
+    input logic [         PK_RMAX_W-1:0] mon_rmax,
+    input logic                          mon_commit_pend,
+    input logic                          mon_capture_pend,
+    input logic                          mon_rollback_pend,
+    input logic                          mon_rmax_pend,
+    input logic                          mon_commit_done,
+    input logic                          mon_commit_refused,
+    input logic                          mon_capture_done,
+    input logic                          mon_rollback_done,
+    input logic                          mon_rmax_done,
+    input logic                          mon_snap_valid,
+    input logic                          mon_bnd,
+    input logic                          mon_rb_land,
+    input logic                          mon_prop_take,
+    input logic                          mon_a_reload,
+    input logic                          evt_project,
+    input logic                          evt_reject,
+    input logic                          mon_prop_busy,
+    input logic                          mon_prop_ready,
+    input logic                          mon_prop_due,
+    input logic                          mon_prop_drop,
+    input logic [PK_POLES*PK_WORD_W-1:0] mon_prop_poles
 );
 
-  `include "pk_defs.vh"
-  `include "pk_regmap.vh"
-
-  localparam int RMAX_W = 22;
   localparam int BK_GB = PK_BK_GAIN + 2;
-  localparam logic [RMAX_W-1:0] RMAX_MIN = 22'h20_0000;
+  localparam logic [PK_RMAX_W-1:0] RMAX_MIN = 22'h20_0000;
   localparam int BND_DELAY = PK_WIN_LEN;  // pre strobe to the cycle after its boundary
-
-  input logic clk;
-  input logic rst_n;
-  input logic dp_restart;
-  input logic tr_sym_pre;
-  input logic [PK_BANK_W-1:0] regs_shadow;
-  input logic regs_commit_req;
-  input logic regs_capture_req;
-  input logic regs_rollback_req;
-  input logic regs_rmax_wr;
-  input logic seq_rollback_req;
-  input logic [PK_BANK_W-1:0] mon_bank_a;
-  input logic [PK_BANK_W-1:0] mon_bank_p;
-  input logic [RMAX_W-1:0] mon_rmax;
-  input logic mon_commit_pend;
-  input logic mon_capture_pend;
-  input logic mon_rollback_pend;
-  input logic mon_rmax_pend;
-  input logic mon_commit_done;
-  input logic mon_commit_refused;
-  input logic mon_capture_done;
-  input logic mon_rollback_done;
-  input logic mon_rmax_done;
-  input logic mon_snap_valid;
+  localparam int POLE_LSB = PK_BK_P1 * PK_WORD_W;
+  localparam int POLES_W = PK_POLES * PK_WORD_W;
 
   // Failed assertions, read by the testbench
   int chk_errors = 0;
@@ -73,7 +63,7 @@ module pk_mon_chk #(
   endfunction
 
   function automatic bit chk_region_ok(input logic [PK_BANK_W-1:0] bank,
-                                       input logic [RMAX_W-1:0] rmax);
+                                       input logic [PK_RMAX_W-1:0] rmax);
     longint r;
     longint rsq;
     longint p1;
@@ -119,9 +109,29 @@ module pk_mon_chk #(
       chk_biquad_clear(mon_bank_p[BK_GB*PK_WORD_W+:PK_WORD_W],
                        mon_bank_p[PK_BK_A1*PK_WORD_W+:PK_WORD_W],
                        mon_bank_p[PK_BK_A2*PK_WORD_W+:PK_WORD_W]);
-  wire [4:0] chk_pulses = {
-    mon_commit_done, mon_commit_refused, mon_capture_done, mon_rollback_done, mon_rmax_done
+  localparam int PULSES = 7;
+  wire [PULSES-1:0] chk_pulses = {
+    mon_commit_done,
+    mon_commit_refused,
+    mon_capture_done,
+    mon_rollback_done,
+    mon_rmax_done,
+    evt_project,
+    evt_reject
   };
+
+  // A proposal that is applied, not dropped by a higher event
+  wire chk_resolve = mon_prop_due && !mon_prop_drop;
+  wire chk_edge = mon_bnd || dp_restart;
+  wire chk_wr = |adapt_wr_en;
+
+  function automatic logic [PK_BANK_W-1:0] chk_with_poles(input logic [PK_BANK_W-1:0] bank,
+                                                         input logic [POLES_W-1:0] poles);
+    logic [PK_BANK_W-1:0] result;
+    result = bank;
+    result[POLE_LSB+:POLES_W] = poles;
+    return result;
+  endfunction
 
   // Verible breaks temporal expressions apart, so they keep this layout.
   // verilog_format: off
@@ -135,12 +145,21 @@ module pk_mon_chk #(
     $error("bank A changed away from a boundary and outside restart");
   end
 
-  a_bank_a_event :
+  a_bank_a_at_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(mon_bank_a) |-> mon_commit_done || mon_rollback_done || mon_rmax_done)
+      $changed(mon_bank_a) |-> $past(mon_bnd) || $past(dp_restart))
   else begin
     chk_errors++;
-    $error("bank A changed without a commit, rollback or rmax change");
+    $error("bank A changed away from a boundary edge");
+  end
+
+  a_bank_a_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(mon_bank_a) |-> mon_commit_done || mon_rollback_done || mon_rmax_done ||
+      evt_project || $past(mon_prop_take))
+  else begin
+    chk_errors++;
+    $error("bank A changed without a commit, rollback, rmax change or proposal");
   end
 
   a_bank_a_region :
@@ -150,11 +169,98 @@ module pk_mon_chk #(
     $error("poles of bank A fail the region test");
   end
 
-  a_bank_p_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_bank_p == mon_bank_a)
+  // BANK P AND PROPOSALS
+  a_bank_p_after_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(chk_edge) |-> mon_bank_p == mon_bank_a)
   else begin
     chk_errors++;
-    $error("bank P differs from bank A without a proposal");
+    $error("bank P differs from bank A after a boundary");
+  end
+
+  a_bank_p_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(mon_bank_p) |-> $past(chk_wr) || $past(chk_edge))
+  else begin
+    chk_errors++;
+    $error("bank P changed without a write or a boundary");
+  end
+
+  a_prop_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(mon_prop_take) |-> mon_bank_a == $past(mon_bank_p))
+  else begin
+    chk_errors++;
+    $error("bank A did not take the proposal");
+  end
+
+  a_prop_project :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_project |-> mon_bank_a == chk_with_poles($past(mon_bank_p), $past(mon_prop_poles)))
+  else begin
+    chk_errors++;
+    $error("bank A did not take the projected proposal");
+  end
+
+  a_prop_reject :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_reject |-> $stable(mon_bank_a))
+  else begin
+    chk_errors++;
+    $error("rejected proposal changed bank A");
+  end
+
+  a_prop_reject_arms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_reject && $past(mon_snap_valid) |-> mon_rollback_pend)
+  else begin
+    chk_errors++;
+    $error("rejected proposal with a valid snapshot armed no rollback");
+  end
+
+  a_prop_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'($past(mon_prop_take)) + int'(evt_project) + int'(evt_reject)) ==
+      int'($past(chk_resolve)))
+  else begin
+    chk_errors++;
+    $error("proposal outcome count differs from the proposals applied");
+  end
+
+  a_prop_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_prop_take || mon_a_reload || mon_rb_land |-> mon_bnd)
+  else begin
+    chk_errors++;
+    $error("boundary result away from a boundary");
+  end
+
+  a_prop_take_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mon_prop_take && mon_a_reload))
+  else begin
+    chk_errors++;
+    $error("proposal taken together with a reload");
+  end
+
+  // Engine side of the contract
+  a_prop_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_bnd |-> !mon_prop_busy)
+  else begin
+    chk_errors++;
+    $error("proposal still under test at its boundary");
+  end
+
+  a_wr_off_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_wr |-> !mon_bnd)
+  else begin
+    chk_errors++;
+    $error("write into P in a boundary cycle");
+  end
+
+  a_wr_before_prop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_wr |-> !mon_prop_busy && !mon_prop_ready)
+  else begin
+    chk_errors++;
+    $error("write into P after the proposal");
   end
 
   a_biquad_clear :
@@ -182,10 +288,11 @@ module pk_mon_chk #(
   end
 
   a_refused_keeps_a :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_commit_refused |-> $stable(mon_bank_a))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_commit_refused |-> $stable(mon_bank_a) || evt_project || $past(mon_prop_take))
   else begin
     chk_errors++;
-    $error("refused commit changed bank A");
+    $error("refused commit changed bank A without a proposal");
   end
 
   // RESULT PULSES
@@ -325,7 +432,15 @@ module pk_mon_chk #(
   logic chk_capture_done_q;
   logic chk_rollback_done_q;
   logic chk_rmax_done_q;
-  logic [4:0] chk_pulses_q;
+  logic [PULSES-1:0] chk_pulses_q;
+  logic chk_edge_q;
+  logic chk_bnd_q;
+  logic chk_wr_q;
+  logic chk_take_q;
+  logic chk_resolve_q;
+  logic chk_snap_valid_q;
+  logic [PK_BANK_W-1:0] chk_bank_p_q;
+  logic [POLES_W-1:0] chk_prop_poles_q;
   logic chk_commit_req_q;
   logic chk_capture_req_q;
   logic chk_rollback_req_q;
@@ -348,6 +463,14 @@ module pk_mon_chk #(
       chk_rollback_done_q <= 1'b0;
       chk_rmax_done_q     <= 1'b0;
       chk_pulses_q        <= '0;
+      chk_edge_q          <= 1'b0;
+      chk_bnd_q           <= 1'b0;
+      chk_wr_q            <= 1'b0;
+      chk_take_q          <= 1'b0;
+      chk_resolve_q       <= 1'b0;
+      chk_snap_valid_q    <= 1'b0;
+      chk_bank_p_q        <= '0;
+      chk_prop_poles_q    <= '0;
       chk_commit_req_q    <= 1'b0;
       chk_capture_req_q   <= 1'b0;
       chk_rollback_req_q  <= 1'b0;
@@ -366,6 +489,14 @@ module pk_mon_chk #(
       chk_rollback_done_q <= mon_rollback_done;
       chk_rmax_done_q <= mon_rmax_done;
       chk_pulses_q <= chk_pulses;
+      chk_edge_q <= chk_edge;
+      chk_bnd_q <= mon_bnd;
+      chk_wr_q <= chk_wr;
+      chk_take_q <= mon_prop_take;
+      chk_resolve_q <= chk_resolve;
+      chk_snap_valid_q <= mon_snap_valid;
+      chk_bank_p_q <= mon_bank_p;
+      chk_prop_poles_q <= mon_prop_poles;
       chk_commit_req_q <= regs_commit_req;
       chk_capture_req_q <= regs_capture_req;
       chk_rollback_req_q  <= (regs_rollback_req || (seq_rollback_req && mon_snap_valid)) &&
@@ -381,20 +512,57 @@ module pk_mon_chk #(
       i_bank_a_at_boundary :
       assert ((mon_bank_a == chk_bank_a_q) || chk_pre_q[BND_DELAY] || chk_restart_q)
       else chk_imm_errors <= chk_imm_errors + 1;
+      i_bank_a_at_edge :
+      assert ((mon_bank_a == chk_bank_a_q) || chk_bnd_q || chk_restart_q)
+      else chk_imm_errors <= chk_imm_errors + 1;
       i_bank_a_event :
-      assert ((mon_bank_a == chk_bank_a_q) || mon_commit_done || mon_rollback_done || mon_rmax_done)
+      assert ((mon_bank_a == chk_bank_a_q) || mon_commit_done || mon_rollback_done ||
+              mon_rmax_done || evt_project || chk_take_q)
       else chk_imm_errors <= chk_imm_errors + 1;
       i_bank_a_region :
       assert (chk_region_ok(mon_bank_a, mon_rmax))
       else chk_imm_errors <= chk_imm_errors + 1;
-      i_bank_p_follows :
-      assert (mon_bank_p == mon_bank_a)
+      i_bank_p_after_edge :
+      assert (!chk_edge_q || (mon_bank_p == mon_bank_a))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_bank_p_written :
+      assert ((mon_bank_p == chk_bank_p_q) || chk_wr_q || chk_edge_q)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_take :
+      assert (!chk_take_q || (mon_bank_a == chk_bank_p_q))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_project :
+      assert (!evt_project || (mon_bank_a == chk_with_poles(chk_bank_p_q, chk_prop_poles_q)))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_reject :
+      assert (!evt_reject || (mon_bank_a == chk_bank_a_q))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_reject_arms :
+      assert (!(evt_reject && chk_snap_valid_q) || mon_rollback_pend)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_outcome :
+      assert ((int'(chk_take_q) + int'(evt_project) + int'(evt_reject)) == int'(chk_resolve_q))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_at_boundary :
+      assert (!(mon_prop_take || mon_a_reload || mon_rb_land) || mon_bnd)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_take_alone :
+      assert (!(mon_prop_take && mon_a_reload))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_in_time :
+      assert (!mon_bnd || !mon_prop_busy)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_wr_off_boundary :
+      assert (!chk_wr || !mon_bnd)
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_wr_before_prop :
+      assert (!chk_wr || (!mon_prop_busy && !mon_prop_ready))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_commit_takes_shadow :
       assert (!mon_commit_done || (mon_bank_a == chk_keep(chk_shadow_q)))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_refused_keeps_a :
-      assert (!mon_commit_refused || (mon_bank_a == chk_bank_a_q))
+      assert (!mon_commit_refused || (mon_bank_a == chk_bank_a_q) || evt_project || chk_take_q)
       else chk_imm_errors <= chk_imm_errors + 1;
       i_commit_exclusive :
       assert (!(mon_commit_done && mon_commit_refused))

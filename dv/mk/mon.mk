@@ -2,14 +2,14 @@
 
 MON_DIR := $(BUILD)/mon
 MON_BIN := $(MON_DIR)/obj/Vtb_mon
-MON_SRC := rtl/pk_mon.v rtl/pk_mon_region.v rtl/pk_mon_project.v rtl/pk_mon_recip.v \
+MON_SRC := rtl/pk_mon.v rtl/pk_mon_region.v rtl/pk_mon_project.v rtl/pk_mon_recip.v rtl/pk_mon_prop.v \
   dv/chk/pk_mon_chk.sv dv/unit/mon/mon_bench.sv dv/unit/mon/tb_mon.sv
 
 TEST_TARGETS += test_mon
 
 .PHONY: test_mon
 
-$(MON_BIN): $(MON_SRC) rtl/include/pk_defs.vh rtl/include/pk_regmap.vh dv/mk/mon.mk
+$(MON_BIN): $(MON_SRC) $(wildcard rtl/include/*.vh) dv/mk/mon.mk
 	@mkdir -p $(MON_DIR)
 	$(VERILATOR) --binary --timing --assert -j $(JOBS) $(INC) \
 	  --x-assign unique --x-initial unique -Wno-UNOPTFLAT \

@@ -2,6 +2,8 @@
 // A format "S<w>F<f>" is a <w>-bit two's-complement word with <f> fraction bits.
 // Every module includes this file and uses only a part of it.
 // verilator lint_off UNUSEDPARAM
+// Files with ANSI ports include this at file scope, others inside the module, which hides it.
+// verilator lint_off VARHIDDEN
 
 // CLOCK AND EVENT SCHEDULE
 localparam integer PK_ADC_PERIOD = 16;  // cycles between ADC strobes
@@ -117,4 +119,7 @@ localparam integer PK_SENS_F = 12;
 localparam integer PK_POLE_EXT = 8;  // extra pole fraction bits kept by the engine
 localparam integer PK_POLE_EXT_W = PK_WORD_W + PK_POLE_EXT;  // S32F30
 localparam integer PK_BANK_AW = 6;  // bank word index
+localparam integer PK_POLES = 4;  // p1, p2, a1, a2 in bank order
+localparam integer PK_INV_W = 24;  // floor(2^44 / rmax), rmax >= 0.5
+// verilator lint_on VARHIDDEN
 // verilator lint_on UNUSEDPARAM

@@ -1,8 +1,11 @@
 // Register offsets and fields of the APB slave.
 // Every module includes this file and uses only a part of it.
 // verilator lint_off UNUSEDPARAM
+// Files with ANSI ports include this at file scope, others inside the module, which hides it.
+// verilator lint_off VARHIDDEN
 
 localparam integer PK_APB_AW = 12;
+localparam integer PK_REG_W = 32;  // APB data and whole-register width
 
 // CONTROL AND STATUS
 localparam [11:0] PK_REG_BUILD = 12'h000;
@@ -84,6 +87,20 @@ localparam integer PK_CNT_SLIP = 15;
 // COEFFICIENT WINDOWS
 localparam [11:0] PK_REG_SHADOW = 12'h200;  // 55 words
 localparam [11:0] PK_REG_EC_COEF = 12'h400;  // 192 words
+
+// FIELD WIDTHS
+localparam integer PK_CTRL_W = 8;
+localparam integer PK_CURSOR_W = 5;
+localparam integer PK_RMAX_W = 22;  // U22F22
+localparam integer PK_AGC_TARGET_W = 16;
+localparam integer PK_MSE_SHIFT_W = 4;
+localparam integer PK_SNAP_COUNT_W = 16;
+localparam integer PK_ROLLBACK_LIMIT_W = 8;
+localparam integer PK_AGC_LEN_W = 20;
+localparam integer PK_BUDGET_W = 24;  // ticks of 32 cycles
+localparam integer PK_BUDGETS = 5;  // AGC, BLIND, SYNC, TRAIN, DATA
+localparam integer PK_EC_IDX_W = 8;  // word index of the EC coefficient window
+localparam integer PK_EC_WORDS = 192;
 
 // CTRL FIELDS
 localparam integer PK_CTRL_RESTART = 0;
@@ -220,8 +237,10 @@ localparam integer PK_GEARS = 4;
 localparam integer PK_GEAR_SH_W = 5;  // gear g at [5g+4:5g]
 localparam integer PK_GEAR_LEN_W = 10;  // length l at [10l+9:10l], units of 64 decisions
 localparam integer PK_GEAR_LEN_UNIT = 64;
+localparam integer PK_GEAR_LENS = 3;  // gear 3 runs on without a length
 localparam integer PK_FREEZE_THR_LSB = 0;
 localparam integer PK_FREEZE_THR_W = 12;
 localparam integer PK_FREEZE_HOLD_LSB = 16;
 localparam integer PK_FREEZE_HOLD_W = 12;
+// verilator lint_on VARHIDDEN
 // verilator lint_on UNUSEDPARAM

@@ -24,6 +24,8 @@ module mon_bench #(
   localparam longint COMMIT_CYCLES = 8;
   localparam longint RMAX_BUDGET = 64;
   localparam int MAX_REPORTS = 12;
+  localparam int WR_LANES = 4;
+  localparam longint PROP_READY = 11;  // adapt_prop to the first boundary that can apply it
 
   localparam int SYM_OFF = 0;
   localparam int SYM_32 = 1;
@@ -35,6 +37,14 @@ module mon_bench #(
   localparam int MSE_LOW = 1;
   localparam int MSE_MOSTLY_LOW = 2;
   localparam int MSE_RANDOM = 3;
+
+  // Proposal stimulus of the stand-in adaptation engine
+  localparam int ENG_OFF = 0;
+  localparam int ENG_PASS = 1;
+  localparam int ENG_PROJECT = 2;
+  localparam int ENG_HARD = 3;  // fails its retest, needs the biquad
+  localparam int ENG_RANDOM = 4;
+  localparam int ENG_WORDS = 5;  // no pole written
 
   typedef logic [PK_BANK_W-1:0] bank_t;
 
@@ -60,6 +70,12 @@ module mon_bench #(
   logic seq_mse_valid;
   logic seq_lock;
   logic seq_rollback_req;
+  logic cfg_reject_mode;
+  logic dfe_tail_rb_req;
+  logic [WR_LANES-1:0] adapt_wr_en;
+  logic [WR_LANES*PK_BANK_AW-1:0] adapt_wr_idx;
+  logic [WR_LANES*PK_WORD_W-1:0] adapt_wr_data;
+  logic adapt_prop;
   bank_t mon_bank_a;
   logic [PK_FFE_TAPS-1:0] mon_ffe_mask;
   logic [PK_DFE_TAPS-1:0] mon_dfe_mask;
@@ -76,9 +92,18 @@ module mon_bench #(
   logic mon_rmax_done;
   logic mon_snap_valid;
   logic [PK_MSE_W-1:0] mon_good_mse;
+  logic mon_capture_take;
+  bank_t mon_capture_bank;
+  logic mon_bnd;
+  logic mon_rb_land;
+  logic mon_prop_take;
+  logic mon_a_reload;
+  logic evt_project;
+  logic evt_reject;
 
   pk_mon #(
-      .BIQUAD_ENABLE(BIQUAD_ENABLE)
+      .BIQUAD_ENABLE(BIQUAD_ENABLE),
+      .WR_LANES     (WR_LANES)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -102,6 +127,12 @@ module mon_bench #(
       .seq_mse_valid     (seq_mse_valid),
       .seq_lock          (seq_lock),
       .seq_rollback_req  (seq_rollback_req),
+      .cfg_reject_mode   (cfg_reject_mode),
+      .dfe_tail_rb_req   (dfe_tail_rb_req),
+      .adapt_wr_en       (adapt_wr_en),
+      .adapt_wr_idx      (adapt_wr_idx),
+      .adapt_wr_data     (adapt_wr_data),
+      .adapt_prop        (adapt_prop),
       .mon_bank_a        (mon_bank_a),
       .mon_ffe_mask      (mon_ffe_mask),
       .mon_dfe_mask      (mon_dfe_mask),
@@ -117,7 +148,15 @@ module mon_bench #(
       .mon_rollback_done (mon_rollback_done),
       .mon_rmax_done     (mon_rmax_done),
       .mon_snap_valid    (mon_snap_valid),
-      .mon_good_mse      (mon_good_mse)
+      .mon_good_mse      (mon_good_mse),
+      .mon_capture_take  (mon_capture_take),
+      .mon_capture_bank  (mon_capture_bank),
+      .mon_bnd           (mon_bnd),
+      .mon_rb_land       (mon_rb_land),
+      .mon_prop_take     (mon_prop_take),
+      .mon_a_reload      (mon_a_reload),
+      .evt_project       (evt_project),
+      .evt_reject        (evt_reject)
   );
 
   // BOOKKEEPING
@@ -334,6 +373,55 @@ module mon_bench #(
     endcase
   endfunction
 
+  // PROPOSAL POLES
+  // What the monitor must do with a pole set under rmax r
+  function automatic int prop_class(input bank_t bank, input longint r);
+    /* verilator no_inline_task */
+    if (ref_pass(bank, r)) return ENG_PASS;
+    if (ref_pass(ref_clamp(bank, r), r)) return ENG_PROJECT;
+    return ENG_HARD;
+  endfunction
+
+  function automatic bank_t prop_candidate(input longint r);
+    /* verilator no_inline_task */
+    bank_t  bank;
+    longint k2;
+    longint a2;
+    longint a1;
+    longint bound;
+    int unsigned choice;
+    choice = rnd(4);
+    case (choice)
+      0: bank = rand_edge_bank(r);
+      1: bank = corner_bank(r);
+      2: begin
+        // a1 past the biquad bound with a2 close to -R^2 / 2^22
+        k2 = ceil_div(r * r, SCALE);
+        a2 = -(k2 - 1) + longint'(rnd(4000)) - 2000;
+        bound = floor_div(r * r + a2 * SCALE, r);
+        a1 = bound + longint'(rnd(3000000));
+        if (rnd(2) != 0) a1 = -a1;
+        bank = with_poles(rand_bank(), pick_pole(r), pick_pole(r), clamp_pole(a1), clamp_pole(a2));
+      end
+      default: bank = rand_bank();
+    endcase
+    return keep_words(bank);
+  endfunction
+
+  function automatic bank_t prop_poles(input int mode, input longint r);
+    /* verilator no_inline_task */
+    bank_t bank;
+    int want;
+    want = mode;
+    if ((want == ENG_HARD) && (BIQUAD_ENABLE == 0)) want = ENG_PROJECT;
+    bank = prop_candidate(r);
+    for (int i = 0; i < 20000; i++) begin
+      if ((want == ENG_RANDOM) || (want == ENG_WORDS) || (prop_class(bank, r) == want)) break;
+      bank = prop_candidate(r);
+    end
+    return bank;
+  endfunction
+
   // SYMBOL AND DECISION SOURCE
   int sym_mode = SYM_OFF;
   int sym_gap = 0;
@@ -370,19 +458,76 @@ module mon_bench #(
     return cfg_thr_snap + PK_MSE_W'(rnd(32'h1000));
   endfunction
 
+  // Stand-in adaptation engine and tail sections
+  int eng_mode = ENG_OFF;
+  int eng_rate = 100;  // percent of symbols with a proposal
+  bit eng_latest = 0;  // adapt_prop in the last cycle the monitor allows
+  longint eng_b = -1;  // boundary after which the writes start
+  longint eng_t = -1;  // cycle of adapt_prop
+  int eng_reserve = 0;  // writes kept for the adapt_prop cycle itself
+  int eng_idx[$];
+  longint eng_data[$];
+  int tail_rate = 0;  // percent of symbols with a tail rollback request
+  longint tail_at = -1;
+
+  // Writes for the symbol whose window opens now, after its boundary
+  task automatic eng_plan(input longint p, input int spacing);
+    bank_t bank;
+    int extra;
+    longint last;
+    eng_b = p + longint'(PK_WIN_LEN) - 1;
+    last  = p + longint'(spacing) + longint'(PK_WIN_LEN) - 1 - PROP_READY;
+    eng_t = eng_latest ? last : eng_b + 10 + longint'(rnd(7));
+    if (eng_t > last) eng_t = last;
+    eng_idx.delete();
+    eng_data.delete();
+    bank  = prop_poles(eng_mode, longint'(mon_rmax));
+    eng_reserve = (rnd(3) == 0) ? WR_LANES : 0;
+    extra = int'(rnd(9));
+    for (int i = 0; i < extra; i++) begin
+      eng_idx.push_back((rnd(8) == 0) ? PK_BANK_WORDS + int'(rnd(64 - PK_BANK_WORDS)) :
+                                        int'(rnd(PK_BK_P1)));
+      eng_data.push_back(longint'($urandom()));
+    end
+    if ((eng_mode != ENG_WORDS) && !((eng_mode == ENG_RANDOM) && (rnd(6) == 0))) begin
+      for (int w = PK_BK_P1; w <= PK_BK_A2; w++) begin
+        // Sometimes an older value first, which a later lane or cycle overwrites
+        if (rnd(4) == 0) begin
+          eng_idx.push_back(w);
+          eng_data.push_back(longint'($urandom()));
+        end
+        eng_idx.push_back(w);
+        eng_data.push_back(word_of(bank, w));
+      end
+    end
+  endtask
+
   always @(negedge clk) begin
+    int avail;
     tr_sym_pre = 1'b0;
     seq_mse_valid = 1'b0;
+    adapt_wr_en = '0;
+    adapt_prop = 1'b0;
+    dfe_tail_rb_req = 1'b0;
     if (!rst_n || dp_restart || (sym_mode == SYM_OFF)) begin
       sym_gap = 30 + rnd(8);
       dec_due.delete();
       if (!rst_n || dp_restart) seq_mse = MSE_RESET;
+      eng_t = -1;
+      eng_idx.delete();
+      eng_data.delete();
+      tail_at = -1;
     end else begin
       if (sym_gap == 0) begin
         tr_sym_pre = 1'b1;
         dec_due.push_back(cyc + DEC_DELAY);
         sym_last = next_spacing();
         sym_gap  = sym_last - 1;
+        // The engine skips a symbol whose next window opens 16 cycles later.
+        if ((eng_mode != ENG_OFF) && (eng_t < cyc) && (sym_last > 16) &&
+            (rnd(100) < eng_rate))
+          eng_plan(cyc, sym_last);
+        if ((tail_rate > 0) && (rnd(100) < tail_rate)) tail_at = cyc + 8 + longint'(rnd(7));
       end else begin
         sym_gap--;
       end
@@ -391,6 +536,22 @@ module mon_bench #(
         seq_mse_valid = 1'b1;
         seq_mse = next_mse();
       end
+      if ((cyc > eng_b) && (cyc <= eng_t)) begin
+        for (int lane = 0; lane < WR_LANES; lane++) begin
+          avail = eng_idx.size() - ((cyc < eng_t) ? eng_reserve : 0);
+          if ((avail > 0) && ((rnd(3) != 0) || (cyc == eng_t) ||
+                              (longint'(avail) > 2 * (eng_t - cyc)))) begin
+            adapt_wr_en[lane] = 1'b1;
+            adapt_wr_idx[lane*PK_BANK_AW+:PK_BANK_AW] = PK_BANK_AW'(eng_idx.pop_front());
+            adapt_wr_data[lane*PK_WORD_W+:PK_WORD_W] = PK_WORD_W'(eng_data.pop_front());
+          end
+        end
+        if (cyc == eng_t) begin
+          adapt_prop = 1'b1;
+          if (eng_idx.size() > 0) fail_msg("bench: proposal writes left over");
+        end
+      end
+      if (cyc == tail_at) dfe_tail_rb_req = 1'b1;
     end
   end
 
@@ -417,7 +578,23 @@ module mon_bench #(
     bit mse_valid;
     bit lock;
     bit seq_rb;
+    bit reject_mode;
+    bit tail_rb;
+    bit prop;
+    logic [WR_LANES-1:0] wr_en;
+    logic [WR_LANES*PK_BANK_AW-1:0] wr_idx;
+    logic [WR_LANES*PK_WORD_W-1:0] wr_data;
   } inputs_t;
+
+  // Outputs that the monitor forms within the cycle
+  typedef struct {
+    bit bnd;
+    bit rb_land;
+    bit take;
+    bit reload;
+    bit cap_take;
+    bank_t cap_bank;
+  } comb_t;
 
   bank_t md_a;
   bank_t md_p;
@@ -452,8 +629,27 @@ module mon_bench #(
   bit md_pre_hist[PK_WIN_LEN];
   bit md_restart_hist[PK_WIN_LEN];
   bit md_bnd;
+  bit md_prop_act;
+  longint md_prop_t;
+  bank_t md_prop_bank;
+  bit md_project;
+  bit md_reject;
+  comb_t md_comb;
+
+  // Proposal outcomes and the higher events they met
+  int cov_take = 0;
+  int cov_fix = 0;
+  int cov_reject = 0;
+  int cov_reject_rb = 0;
+  int cov_drop_rmax = 0;
+  int cov_drop_rb = 0;
+  int cov_drop_commit = 0;
+  int cov_prop_refused = 0;
+  int cov_prop_capture = 0;
+  int cov_tail_rb = 0;
 
   inputs_t prev_in;
+  comb_t prev_comb;
   bit have_prev = 0;
 
   // Coverage of the rarer situations
@@ -496,7 +692,24 @@ module mon_bench #(
     x.mse_valid = seq_mse_valid;
     x.lock = seq_lock;
     x.seq_rb = seq_rollback_req;
+    x.reject_mode = cfg_reject_mode;
+    x.tail_rb = dfe_tail_rb_req;
+    x.prop = adapt_prop;
+    x.wr_en = adapt_wr_en;
+    x.wr_idx = adapt_wr_idx;
+    x.wr_data = adapt_wr_data;
     return x;
+  endfunction
+
+  function automatic comb_t sample_comb();
+    comb_t y;
+    y.bnd = mon_bnd;
+    y.rb_land = mon_rb_land;
+    y.take = mon_prop_take;
+    y.reload = mon_a_reload;
+    y.cap_take = mon_capture_take;
+    y.cap_bank = mon_capture_bank;
+    return y;
   endfunction
 
   task automatic md_reset();
@@ -531,6 +744,12 @@ module mon_bench #(
     md_rollback_done = 0;
     md_rmax_done = 0;
     md_bnd = 0;
+    md_prop_act = 0;
+    md_prop_t = 0;
+    md_prop_bank = '0;
+    md_project = 0;
+    md_reject = 0;
+    md_comb = '{default: '0};
     for (int i = 0; i < PK_WIN_LEN; i++) begin
       md_pre_hist[i] = 0;
       md_restart_hist[i] = 0;
@@ -545,7 +764,11 @@ module mon_bench #(
     bit c_full_0;
     bit snap_valid_0;
     bit rb_land;
+    bit commit_take;
+    bit commit_refuse;
+    bit reject_now;
     longint goal;
+    longint index;
     logic [RMAX_W-1:0] rmax_k;
     bank_t a_before;
 
@@ -564,6 +787,13 @@ module mon_bench #(
     md_capture_done = 0;
     md_rollback_done = 0;
     md_rmax_done = 0;
+    md_project = 0;
+    md_reject = 0;
+    md_comb = '{default: '0};
+    md_comb.bnd = md_bnd;
+    commit_take = 0;
+    commit_refuse = 0;
+    reject_now = 0;
     rmax_k = md_rmax;
     c_full_0 = md_c_full;
     snap_valid_0 = md_snap_valid;
@@ -580,7 +810,6 @@ module mon_bench #(
       if (md_last_load > md_rmax_t) cov_moved++;
       if (md_capture_act && (k >= md_capture_t + 1)) cov_capture_rmax++;
       md_a = ref_project(md_a, longint'(md_rmax));
-      md_p = ref_project(md_p, longint'(md_rmax));
       if (md_c_full) md_c = ref_project(md_c, longint'(md_rmax));
       if (md_snap_valid) md_g = ref_project(md_g, longint'(md_rmax));
       md_rmax_act  = 0;
@@ -593,9 +822,9 @@ module mon_bench #(
 
     // 2: rollback
     rb_land  = md_rb_armed && md_bnd;
+    md_comb.rb_land = rb_land;
     if (rb_land) begin
       md_a = md_g;
-      md_p = md_g;
       md_c_full = 0;
       md_stop = 1;
       md_rollback_done = 1;
@@ -614,19 +843,53 @@ module mon_bench #(
       if (md_commit_pass) begin
         md_last_load = k;
         md_a = md_commit_set;
-        md_p = md_commit_set;
         md_commit_done = 1;
+        commit_take = 1;
       end else begin
         md_commit_refused = 1;
+        commit_refuse = 1;
       end
       md_commit_act = 0;
     end
 
-    // 4: capture
+    // 4: capture, S takes A before the proposal
     if (md_capture_act && (k >= md_capture_t + 1) && edge_k) begin
       md_capture_done = 1;
       md_capture_act  = 0;
+      md_comb.cap_take = 1;
+      md_comb.cap_bank = md_a;
     end
+
+    // 5: adaptation proposal, tested under the rmax in force before the boundary
+    if (md_bnd && md_prop_act) begin
+      if (k < md_prop_t + PROP_READY) fail_msg("bench: proposal issued too close to its boundary");
+      if (rmax_landed || rb_land || commit_take) begin
+        if (rmax_landed) cov_drop_rmax++;
+        if (rb_land) cov_drop_rb++;
+        if (commit_take) cov_drop_commit++;
+      end else begin
+        if (commit_refuse) cov_prop_refused++;
+        if (md_capture_done) cov_prop_capture++;
+        if (ref_pass(md_prop_bank, longint'(rmax_k))) begin
+          md_a = md_p;
+          md_comb.take = 1;
+          cov_take++;
+        end else if (!x.reject_mode &&
+                     ref_pass(ref_clamp(md_prop_bank, longint'(rmax_k)), longint'(rmax_k))) begin
+          md_a = ref_clamp(md_p, longint'(rmax_k));
+          md_project = 1;
+          md_last_load = k;
+          cov_fix++;
+        end else begin
+          md_reject = 1;
+          reject_now = 1;
+          cov_reject++;
+          if (snap_valid_0) cov_reject_rb++;
+        end
+      end
+    end
+    if (md_comb.take) md_last_load = k;
+    md_comb.reload = md_bnd && (rmax_landed || rb_land || commit_take || md_project);
 
     // 6: snapshot
     if (md_bnd && run) begin
@@ -650,11 +913,31 @@ module mon_bench #(
       else md_c_full = 0;
     end
 
+    // Bank P: A after every boundary, engine writes in between
+    if (edge_k) begin
+      md_p = md_a;
+      md_prop_act = 0;
+    end else begin
+      for (int lane = 0; lane < WR_LANES; lane++) begin
+        index = longint'(x.wr_idx[lane*PK_BANK_AW+:PK_BANK_AW]);
+        if (x.wr_en[lane] && (index < longint'(PK_BANK_WORDS)))
+          md_p = keep_words(with_word(md_p, int'(index),
+                                      longint'(x.wr_data[lane*PK_WORD_W+:PK_WORD_W])));
+      end
+      if (x.prop) begin
+        md_prop_act  = 1;
+        md_prop_t    = k;
+        md_prop_bank = md_p;
+      end
+    end
+
     // Rollback requests and the snapshot stop
+    if (x.tail_rb && snap_valid_0 && !x.restart) cov_tail_rb++;
     if (x.restart) begin
       md_rb_armed = 0;
     end else begin
-      md_rb_armed = (md_rb_armed && !rb_land) || x.rb_cmd || (x.seq_rb && snap_valid_0);
+      md_rb_armed = (md_rb_armed && !rb_land) || x.rb_cmd ||
+          (snap_valid_0 && (x.seq_rb || x.tail_rb || reject_now));
     end
     if (x.restart) md_stop = 0;
     else if (!rb_land && x.lock && !md_lock_q) md_stop = 0;
@@ -716,6 +999,19 @@ module mon_bench #(
     expect_bit("rollback_pend", mon_rollback_pend, md_rb_armed || md_rollback_done);
     expect_bit("rmax_pend", mon_rmax_pend, md_rmax_act || md_rmax_done);
     expect_bit("snap_valid", mon_snap_valid, md_snap_valid);
+    expect_bit("evt_project", evt_project, md_project);
+    expect_bit("evt_reject", evt_reject, md_reject);
+  endtask
+
+  // Outputs formed within the cycle that the model has just stepped
+  task automatic md_compare_comb(input comb_t y);
+    expect_bit("mon_bnd", y.bnd, md_comb.bnd);
+    expect_bit("mon_rb_land", y.rb_land, md_comb.rb_land);
+    expect_bit("mon_prop_take", y.take, md_comb.take);
+    expect_bit("mon_a_reload", y.reload, md_comb.reload);
+    expect_bit("mon_capture_take", y.cap_take, md_comb.cap_take);
+    if (md_comb.cap_take && (y.cap_bank !== md_comb.cap_bank))
+      fail_msg("capture bank differs from the model");
   endtask
 
   // Observed events, for the directed checks
@@ -735,16 +1031,41 @@ module mon_bench #(
   bit shadow_wr = 0;
   bank_t shadow_wr_value;
 
+  longint bnd_cycles[$];  // boundary cycles seen, newest last
+  int n_project = 0;
+  int n_reject = 0;
+  int n_take = 0;
+  longint at_reject = 0;
+
   always @(posedge clk) begin
     inputs_t cur;
+    comb_t cur_comb;
     cur = sample_inputs();
+    cur_comb = sample_comb();
     if (have_prev) begin
       if (!prev_in.rst_n) md_reset();
-      else md_step(prev_in, cyc - 1, mon_rmax_done);
+      else begin
+        md_step(prev_in, cyc - 1, mon_rmax_done);
+        if (rst_n) md_compare_comb(prev_comb);
+      end
       if (rst_n) md_compare();
     end
     prev_in   = cur;
+    prev_comb = cur_comb;
     have_prev = 1;
+
+    if (rst_n) begin
+      if (mon_bnd) begin
+        bnd_cycles.push_back(cyc);
+        if (bnd_cycles.size() > 8) void'(bnd_cycles.pop_front());
+      end
+      if (mon_prop_take) n_take++;
+      if (evt_project) n_project++;
+      if (evt_reject) begin
+        n_reject++;
+        at_reject = cyc;
+      end
+    end
 
     if (rst_n) begin
       if (mon_commit_done) begin
@@ -772,7 +1093,7 @@ module mon_bench #(
     end
 
     if (mon_capture_done && shadow_wr) fail_msg("shadow write met a capture result");
-    if (mon_capture_done) regs_shadow <= mon_bank_a;
+    if (mon_capture_take) regs_shadow <= mon_capture_bank;
     else if (shadow_wr) regs_shadow <= shadow_wr_value;
 
     cyc++;
@@ -931,8 +1252,13 @@ module mon_bench #(
     seq_state = PK_SEQ_DATA;
     seq_lock = 0;
     seq_rollback_req = 0;
+    cfg_reject_mode = 0;
     sym_mode = SYM_32;
     mse_mode = MSE_HIGH;
+    eng_mode = ENG_OFF;
+    eng_rate = 100;
+    eng_latest = 0;
+    tail_rate = 0;
   endtask
 
   task automatic reset_dut();
@@ -1484,6 +1810,246 @@ module mon_bench #(
     end_test();
   endtask
 
+  // PROPOSALS
+  task automatic wait_pre();
+    longint p;
+    p = at_pre;
+    while (at_pre == p) step();
+  endtask
+
+  task automatic run_proposals(input int mode, input int want, input int most_symbols,
+                               input string what);
+    int take_0;
+    int fix_0;
+    int reject_0;
+    int got;
+    int expect_class;
+    expect_class = mode;
+    if ((mode == ENG_HARD) && (BIQUAD_ENABLE == 0)) expect_class = ENG_PROJECT;
+    if (mode == ENG_WORDS) expect_class = ENG_PASS;
+    if (cfg_reject_mode && (expect_class != ENG_PASS)) expect_class = ENG_HARD;
+    eng_mode = mode;
+    take_0 = cov_take;
+    fix_0 = cov_fix;
+    reject_0 = cov_reject;
+    for (int i = 0; i < most_symbols; i++) begin
+      wait_pre();
+      got = (expect_class == ENG_PASS) ? cov_take - take_0 :
+          (expect_class == ENG_PROJECT) ? cov_fix - fix_0 : cov_reject - reject_0;
+      if (got >= want) break;
+    end
+    eng_mode = ENG_OFF;
+    step(80);
+    if (got < want) fail_msg($sformatf("%s: %0d of %0d outcomes seen", what, got, want));
+  endtask
+
+  task automatic t_prop_outcomes();
+    int rollbacks_0;
+    begin_test("proposals that pass, project and fail");
+    // At the largest rmax some projected biquads still fail their retest.
+    set_rmax(PK_RMAX_MAX);
+    restart_for(20);
+    seq_state = PK_SEQ_DATA;
+    cfg_snap_en = 0;
+    sym_mode = SYM_MIX;
+    step(50);
+    rollbacks_0 = n_rollback_done;
+    run_proposals(ENG_PASS, 20, 200, "passing poles");
+    run_proposals(ENG_PROJECT, 20, 200, "poles inside after projection");
+    run_proposals(ENG_HARD, 10, 300, "poles outside after projection");
+    cfg_reject_mode = 1;
+    run_proposals(ENG_PROJECT, 10, 200, "projectable poles in reject mode");
+    run_proposals(ENG_PASS, 10, 200, "passing poles in reject mode");
+    cfg_reject_mode = 0;
+
+    // The latest adapt_prop the monitor still applies at the next boundary
+    eng_latest = 1;
+    run_proposals(ENG_PROJECT, 10, 200, "projected proposals issued late");
+    run_proposals(ENG_PASS, 10, 200, "passing proposals issued late");
+    eng_latest = 0;
+    run_proposals(ENG_WORDS, 10, 200, "proposals without pole writes");
+    if (n_rollback_done != rollbacks_0) fail_msg("rejection without a snapshot armed a rollback");
+    if ((n_take != cov_take) || (n_project != cov_fix) || (n_reject != cov_reject))
+      fail_msg("proposal outcome counts differ from the model");
+    cfg_snap_en = 1;
+    sym_mode = SYM_32;
+    end_test();
+  endtask
+
+  // A rejection with a valid snapshot arms a rollback for the next boundary.
+  task automatic t_prop_reject_rollback();
+    int seen;
+    int guard;
+    longint rejected;
+    longint next_bnd;
+    begin_test("rejected proposal with and without a snapshot");
+    for (int m = 0; m < 2; m++) begin
+      sym_mode = (m == 0) ? SYM_32 : SYM_48;
+      get_snapshot();
+      mse_mode = MSE_HIGH;
+      cfg_reject_mode = (m == 0);
+      set_rmax(PK_RMAX_MAX);
+      for (int i = 0; i < 4; i++) begin
+        seen = n_rollback_done;
+        rejected = at_reject;
+        eng_mode = (m == 0) ? ENG_PROJECT : ENG_HARD;
+        if (BIQUAD_ENABLE == 0) begin
+          eng_mode = ENG_PROJECT;
+          cfg_reject_mode = 1;
+        end
+        guard = 0;
+        while ((at_reject == rejected) && (guard < 2000)) begin
+          step();
+          guard++;
+        end
+        eng_mode = ENG_OFF;
+        if (guard >= 2000) begin
+          fail_msg("no proposal was rejected");
+          break;
+        end
+        rejected = at_reject;
+        while ((n_rollback_done == seen) && (guard < 4000)) begin
+          step();
+          guard++;
+        end
+        next_bnd = -1;
+        foreach (bnd_cycles[j]) if ((next_bnd < 0) && (bnd_cycles[j] >= rejected)) next_bnd = bnd_cycles[j];
+        if (at_rollback != next_bnd + 1)
+          fail_msg($sformatf("rollback result %0d cycles after the rejection, next boundary %0d",
+                             at_rollback - rejected, next_bnd - rejected + 1));
+        if (mon_bank_a !== u_dut.mon_bank_g) fail_msg("bank A is not G after the rollback");
+        wait_quiet(400);
+        step(40);
+      end
+    end
+
+    // Without a valid snapshot A simply stays
+    restart_for(20);
+    seq_state = PK_SEQ_DATA;
+    sym_mode = SYM_32;
+    step(40);
+    seen = n_rollback_done;
+    rejected = at_reject;
+    cfg_reject_mode = 1;
+    run_proposals(ENG_PROJECT, 6, 200, "rejections without a snapshot");
+    if (mon_rollback_pend || (n_rollback_done != seen))
+      fail_msg("rejection without a snapshot armed a rollback");
+    cfg_reject_mode = 0;
+    end_test();
+  endtask
+
+  // Commits, captures, rollbacks and rmax changes at the boundary of a proposal
+  task automatic t_prop_meets();
+    longint p;
+    int unsigned choice;
+    begin_test("proposals meeting higher events");
+    sym_mode = SYM_32;
+    get_snapshot();
+    mse_mode = MSE_HIGH;
+    eng_mode = ENG_RANDOM;
+    for (int i = 0; i < 400; i++) begin
+      if ((cov_drop_rmax >= 3) && (cov_drop_rb >= 3) && (cov_drop_commit >= 3) &&
+          (cov_prop_refused >= 2) && (cov_prop_capture >= 3))
+        break;
+      cfg_reject_mode = (rnd(3) == 0);
+      wait_pre();
+      p = at_pre;
+      choice = rnd(6);
+      case (choice)
+        0: begin
+          write_shadow(rand_edge_bank(longint'(mon_rmax)));
+          wait_cycle(p + 9);
+          if (!mon_commit_pend && !mon_capture_pend && !mon_rmax_pend) begin
+            regs_commit_req = 1;
+            step();
+            regs_commit_req = 0;
+          end
+        end
+        1: begin
+          wait_cycle(p + 9 + longint'(rnd(10)));
+          if (!mon_commit_pend && !mon_capture_pend) begin
+            regs_capture_req = 1;
+            step();
+            regs_capture_req = 0;
+          end
+        end
+        2: begin
+          wait_cycle(p + 9 + longint'(rnd(20)));
+          if (mon_snap_valid) begin
+            regs_rollback_req = 1;
+            step();
+            regs_rollback_req = 0;
+          end
+        end
+        3: begin
+          if (!mon_commit_pend && !mon_rmax_pend) begin
+            regs_rmax = RMAX_W'(rand_span(longint'(RMAX_MIN) + 64'sh8_0000, longint'(PK_RMAX_MAX)));
+            regs_rmax_wr = 1;
+            step();
+            regs_rmax_wr = 0;
+          end
+        end
+        default: ;
+      endcase
+    end
+    eng_mode = ENG_OFF;
+    cfg_reject_mode = 0;
+    wait_quiet(400);
+    step(100);
+    if ((cov_drop_rmax < 3) || (cov_drop_rb < 3) || (cov_drop_commit < 3) ||
+        (cov_prop_refused < 2) || (cov_prop_capture < 3))
+      fail_msg($sformatf(
+               "meetings seen: %0d rmax, %0d rollback, %0d commit, %0d refused, %0d capture",
+               cov_drop_rmax,
+               cov_drop_rb,
+               cov_drop_commit,
+               cov_prop_refused,
+               cov_prop_capture
+               ));
+    end_test();
+  endtask
+
+  // A tail request in [pre + 8, pre + 14] lands at the boundary of the next window.
+  task automatic t_tail_rollback();
+    int seen;
+    longint p;
+    longint req;
+    longint next_bnd;
+    begin_test("tail saturation rollback");
+    sym_mode = SYM_32;
+    for (int i = 0; i < 8; i++) begin
+      sym_mode = (i % 2 == 0) ? SYM_32 : SYM_48;
+      get_snapshot();
+      mse_mode = MSE_HIGH;
+      wait_pre();
+      p = at_pre;
+      req = p + 8 + longint'(rnd(7));
+      tail_at = req;
+      seen = n_rollback_done;
+      wait_cycle(req + 1);
+      wait_quiet(400);
+      if (n_rollback_done != seen + 1) fail_msg("tail request did not land one rollback");
+      next_bnd = -1;
+      foreach (bnd_cycles[j]) if ((next_bnd < 0) && (bnd_cycles[j] > req)) next_bnd = bnd_cycles[j];
+      if (at_rollback != next_bnd + 1)
+        fail_msg($sformatf("tail rollback result at pre + %0d", at_rollback - p));
+      step(40);
+    end
+
+    // Without a snapshot the request only clears its section
+    restart_for(20);
+    seq_state = PK_SEQ_DATA;
+    step(40);
+    wait_pre();
+    tail_at = at_pre + 10;
+    seen = n_rollback_done;
+    step(20);
+    if (mon_rollback_pend) fail_msg("tail request armed a rollback without a snapshot");
+    step(60);
+    if (n_rollback_done != seen) fail_msg("tail rollback landed without a snapshot");
+    end_test();
+  endtask
+
   task automatic t_soak();
     int restart_left;
     int unsigned choice;
@@ -1505,6 +2071,9 @@ module mon_bench #(
       end
 
       if (rnd(300) == 0) seq_rollback_req = 1;
+      if (rnd(2500) == 0) eng_mode = (rnd(4) == 0) ? ENG_OFF : ENG_RANDOM;
+      if (rnd(2500) == 0) cfg_reject_mode = !cfg_reject_mode;
+      if (rnd(4000) == 0) tail_rate = (rnd(2) == 0) ? 0 : 2;
       if (rnd(700) == 0) seq_lock = !seq_lock;
       if (rnd(3000) == 0) seq_state = (rnd(4) == 0) ? PK_SEQ_TRAIN : PK_SEQ_DATA;
       if (rnd(5000) == 0) cfg_snap_en = !cfg_snap_en;
@@ -1552,6 +2121,9 @@ module mon_bench #(
     end
     dp_restart = 0;
     seq_state  = PK_SEQ_DATA;
+    eng_mode = ENG_OFF;
+    tail_rate = 0;
+    cfg_reject_mode = 0;
     wait_quiet(600);
     end_test();
   endtask
@@ -1565,6 +2137,10 @@ module mon_bench #(
         "coverage bq%0d: %0d projected A, %0d zeroed A, %0d rmax after a bank load, %0d capture with rmax, %0d commits after a rollback, %0d short spacings, %0d promotions, %0d decisions after the count",
         BIQUAD_ENABLE, cov_projected, cov_zeroed, cov_moved, cov_capture_rmax, cov_commit_waits,
         cov_short, cov_promotions, cov_late);
+    $display(
+        "coverage bq%0d: proposals %0d taken, %0d projected, %0d rejected (%0d with a rollback), dropped by %0d rmax, %0d rollback, %0d commit; %0d with a refused commit, %0d with a capture, %0d tail rollback requests",
+        BIQUAD_ENABLE, cov_take, cov_fix, cov_reject, cov_reject_rb, cov_drop_rmax, cov_drop_rb,
+        cov_drop_commit, cov_prop_refused, cov_prop_capture, cov_tail_rb);
     begin_test("bound checker");
     if ((u_dut.u_chk.chk_errors != 0) || (u_dut.u_chk.chk_imm_errors != 0))
       fail_msg($sformatf(
@@ -1603,6 +2179,10 @@ module mon_bench #(
     t_rmax_projection();
     t_rmax_restart();
     t_masks();
+    t_prop_outcomes();
+    t_prop_reject_rollback();
+    t_prop_meets();
+    t_tail_rollback();
     t_soak();
     t_checker();
     finished = 1;

@@ -2,7 +2,7 @@
 module tb_mon;
 
   localparam longint MAX_CYCLES = 400000;
-  localparam int TESTS_PER_BENCH = 18;
+  localparam int TESTS_PER_BENCH = 22;
 
   logic clk = 1'b0;
   bit running = 1'b1;
@@ -16,7 +16,8 @@ module tb_mon;
   int failed_bq0;
 
   bind pk_mon pk_mon_chk #(
-      .BIQUAD_ENABLE(BIQUAD_ENABLE)
+      .BIQUAD_ENABLE(BIQUAD_ENABLE),
+      .WR_LANES     (WR_LANES)
   ) u_chk (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -28,6 +29,8 @@ module tb_mon;
       .regs_rollback_req (regs_rollback_req),
       .regs_rmax_wr      (regs_rmax_wr),
       .seq_rollback_req  (seq_rollback_req),
+      .adapt_wr_en       (adapt_wr_en),
+      .adapt_prop        (adapt_prop),
       .mon_bank_a        (mon_bank_a),
       .mon_bank_p        (mon_bank_p),
       .mon_rmax          (mon_rmax),
@@ -40,7 +43,18 @@ module tb_mon;
       .mon_capture_done  (mon_capture_done),
       .mon_rollback_done (mon_rollback_done),
       .mon_rmax_done     (mon_rmax_done),
-      .mon_snap_valid    (mon_snap_valid)
+      .mon_snap_valid    (mon_snap_valid),
+      .mon_bnd           (mon_bnd),
+      .mon_rb_land       (mon_rb_land),
+      .mon_prop_take     (mon_prop_take),
+      .mon_a_reload      (mon_a_reload),
+      .evt_project       (evt_project),
+      .evt_reject        (evt_reject),
+      .mon_prop_busy     (|u_prop.mon_stage_q),
+      .mon_prop_ready    (mon_prop_ready),
+      .mon_prop_due      (mon_prop_due),
+      .mon_prop_drop     (mon_prop_drop),
+      .mon_prop_poles    (mon_prop_poles)
   );
 
   mon_bench #(
