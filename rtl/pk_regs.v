@@ -1,224 +1,144 @@
 // APB4 register slave with zero wait states, holding configuration, events and bank S.
+`include "pk_consts.vh"
+
 module pk_regs #(
     parameter integer EC_ENABLE = 0,
     parameter integer TR_ENABLE = 0,
     parameter integer BIQUAD_ENABLE = 1
 ) (
-    clk,
-    rst_n,
-    psel,
-    penable,
-    pwrite,
-    paddr,
-    pwdata,
-    pstrb,
-    pprot,
-    prdata,
-    pready,
-    pslverr,
-    regs_restart,
-    regs_ctrl,
-    regs_commit_req,
-    regs_capture_req,
-    regs_rollback_req,
-    regs_rmax_wr,
-    regs_rmax,
-    regs_shadow,
-    regs_cursor,
-    regs_ffe_mask,
-    regs_dfe_mask,
-    regs_tail_cfg,
-    regs_agc_target,
-    regs_agc_gear,
-    regs_agc_gain_wr,
-    regs_agc_gain,
-    regs_blw_cfg,
-    regs_mse_shift,
-    regs_thr_blind,
-    regs_thr_handover,
-    regs_thr_lock_on,
-    regs_thr_lock_off,
-    regs_thr_rollback,
-    regs_thr_snap,
-    regs_snap_count,
-    regs_rollback_limit,
-    regs_agc_len,
-    regs_train_cfg,
-    regs_budget,
-    mon_bank_a,
-    mon_rmax,
-    mon_commit_pend,
-    mon_capture_pend,
-    mon_rollback_pend,
-    mon_rmax_pend,
-    mon_commit_done,
-    mon_commit_refused,
-    mon_capture_done,
-    mon_rollback_done,
-    mon_rmax_done,
-    mon_snap_valid,
-    mon_good_mse,
-    seq_state,
-    seq_mse,
-    seq_snr,
-    seq_lock,
-    seq_hold,
-    seq_armed,
-    lc_agc_gain,
-    lc_blw_est,
-    evt_adc_spacing,
-    evt_adc_missing,
-    evt_tx_spacing,
-    evt_tx_missing,
-    evt_adc_wdog,
-    evt_tx_wdog,
-    evt_sat_lc,
-    evt_sat_ffe,
-    evt_sat_dfe,
-    evt_sat_tail,
-    evt_sat_ec,
-    evt_sat_tr,
-    evt_sat_adapt,
-    evt_project,
-    evt_reject,
-    evt_slip,
-    evt_seq_timeout,
-    evt_relock,
-    evt_rollback_limit,
-    alarm
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     psel,
+    input  wire                     penable,
+    input  wire                     pwrite,
+    // Address bits [1:0] are not decoded.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    PK_APB_AW-1:0] paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     PK_REG_W-1:0] pwdata,
+    input  wire [PK_APB_STRB_W-1:0] pstrb,
+    // Protection has no effect on this slave.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [PK_APB_PROT_W-1:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [     PK_REG_W-1:0] prdata,
+    output wire                     pready,
+    output wire                     pslverr,
+
+    // CONFIGURATION AND REQUESTS
+    output wire                              regs_restart,
+    output wire                              regs_restart_next,
+    output wire [              PK_REG_W-1:0] regs_ctrl,
+    output wire                              regs_commit_req,
+    output wire                              regs_capture_req,
+    output wire                              regs_rollback_req,
+    output wire                              regs_rmax_wr,
+    output wire [             PK_RMAX_W-1:0] regs_rmax,
+    output wire [             PK_BANK_W-1:0] regs_shadow,
+    output wire [           PK_CURSOR_W-1:0] regs_cursor,
+    output wire [           PK_FFE_TAPS-1:0] regs_ffe_mask,
+    output wire [           PK_DFE_TAPS-1:0] regs_dfe_mask,
+    output wire [              PK_REG_W-1:0] regs_tail_cfg,
+    output wire [       PK_AGC_TARGET_W-1:0] regs_agc_target,
+    output wire [              PK_REG_W-1:0] regs_agc_gear,
+    output wire                              regs_agc_gain_wr,
+    output wire [             PK_AGC_GW-1:0] regs_agc_gain,
+    output wire [              PK_REG_W-1:0] regs_blw_cfg,
+    output wire [        PK_MSE_SHIFT_W-1:0] regs_mse_shift,
+    output wire [              PK_MSE_W-1:0] regs_thr_blind,
+    output wire [              PK_MSE_W-1:0] regs_thr_handover,
+    output wire [              PK_MSE_W-1:0] regs_thr_lock_on,
+    output wire [              PK_MSE_W-1:0] regs_thr_lock_off,
+    output wire [              PK_MSE_W-1:0] regs_thr_rollback,
+    output wire [              PK_MSE_W-1:0] regs_thr_snap,
+    output wire [       PK_SNAP_COUNT_W-1:0] regs_snap_count,
+    output wire [   PK_ROLLBACK_LIMIT_W-1:0] regs_rollback_limit,
+    output wire [          PK_AGC_LEN_W-1:0] regs_agc_len,
+    output wire [              PK_REG_W-1:0] regs_train_cfg,
+    output wire [PK_BUDGETS*PK_BUDGET_W-1:0] regs_budget,
+    output wire [              PK_REG_W-1:0] regs_adapt_cfg,
+    output wire [              PK_REG_W-1:0] regs_gear_ffe,
+    output wire [              PK_REG_W-1:0] regs_gear_dfe,
+    output wire [              PK_REG_W-1:0] regs_gear_gain,
+    output wire [              PK_REG_W-1:0] regs_gear_pole,
+    output wire [              PK_REG_W-1:0] regs_gear_len,
+    output wire [              PK_REG_W-1:0] regs_freeze,
+    output wire [              PK_REG_W-1:0] regs_ec_cfg,
+    output wire [              PK_REG_W-1:0] regs_tr_cfg,
+
+    // ECHO COEFFICIENT WINDOW
+    output wire                   regs_ec_rd,
+    output wire                   regs_ec_wr,
+    output wire [PK_EC_IDX_W-1:0] regs_ec_idx,
+    output wire [   PK_EC_CW-1:0] regs_ec_wdata,
+    input  wire [   PK_EC_CW-1:0] ec_rdata,
+
+    // MONITOR
+    input wire                 mon_capture_take,
+    input wire [PK_BANK_W-1:0] mon_capture_bank,
+    input wire                 mon_commit_pend,
+    input wire                 mon_capture_pend,
+    input wire                 mon_rollback_pend,
+    input wire                 mon_rmax_pend,
+    input wire                 mon_commit_done,
+    input wire                 mon_commit_refused,
+    input wire                 mon_capture_done,
+    input wire                 mon_rollback_done,
+    input wire                 mon_rmax_done,
+    input wire                 mon_snap_valid,
+    input wire [ PK_MSE_W-1:0] mon_good_mse,
+
+    // SEQUENCER, LINE CONDITIONER AND TIMING RECOVERY
+    input wire [ PK_SEQ_W-1:0] seq_state,
+    input wire [ PK_MSE_W-1:0] seq_mse,
+    input wire [ PK_SNR_W-1:0] seq_snr,
+    input wire                 seq_lock,
+    input wire                 seq_hold,
+    input wire                 seq_armed,
+    input wire [PK_AGC_GW-1:0] lc_agc_gain,
+    input wire [ PK_BLW_W-1:0] lc_blw_est,
+    input wire [ PK_REG_W-1:0] tr_status,
+
+    // EVENTS
+    input  wire evt_adc_spacing,
+    input  wire evt_adc_missing,
+    input  wire evt_tx_spacing,
+    input  wire evt_tx_missing,
+    input  wire evt_adc_wdog,
+    input  wire evt_tx_wdog,
+    input  wire evt_sat_lc,
+    input  wire evt_sat_ffe,
+    input  wire evt_sat_dfe,
+    input  wire evt_sat_tail,
+    input  wire evt_sat_ec,
+    input  wire evt_sat_tr,
+    input  wire evt_sat_adapt,
+    input  wire evt_project,
+    input  wire evt_reject,
+    input  wire evt_slip,
+    input  wire evt_seq_timeout,
+    input  wire evt_relock,
+    input  wire evt_rollback_limit,
+    output wire alarm
 );
 
-  `include "pk_defs.vh"
-  `include "pk_regmap.vh"
-
   // WIDTHS
-  localparam integer DATA_W = 32;
-  localparam integer STRB_W = 4;
-  localparam integer PROT_W = 3;
-  localparam integer CTRL_W = 8;
-  localparam integer CURSOR_W = $clog2(PK_FFE_TAPS);
-  localparam integer RMAX_W = 22;
-  localparam integer TARGET_W = 16;
-  localparam integer SHIFT_W = 4;
-  localparam integer SNAP_COUNT_W = 16;
-  localparam integer LIMIT_W = 8;
-  localparam integer AGC_LEN_W = 20;
-  localparam integer BUDGET_W = 24;
-  localparam integer BUDGETS = 5;
   localparam integer SHADOW_INDEX_W = $clog2(PK_BANK_WORDS);
   localparam integer CNT_INDEX_W = $clog2(PK_CNT_NUM);
   localparam integer VERSION_W = 8;
   localparam integer LAT_W = 8;
 
   // CONSTANTS
-  localparam [STRB_W-1:0] STRB_ALL = {STRB_W{1'b1}};
-  localparam [DATA_W-1:0] CMD_COMMIT_WORD = 1 << PK_CMD_COMMIT;
-  localparam [DATA_W-1:0] CMD_CAPTURE_WORD = 1 << PK_CMD_CAPTURE;
-  localparam [DATA_W-1:0] CMD_ROLLBACK_WORD = 1 << PK_CMD_ROLLBACK;
+  localparam [PK_APB_STRB_W-1:0] STRB_ALL = {PK_APB_STRB_W{1'b1}};
+  localparam [PK_REG_W-1:0] CMD_COMMIT_WORD = 1 << PK_CMD_COMMIT;
+  localparam [PK_REG_W-1:0] CMD_CAPTURE_WORD = 1 << PK_CMD_CAPTURE;
+  localparam [PK_REG_W-1:0] CMD_ROLLBACK_WORD = 1 << PK_CMD_ROLLBACK;
   localparam [SHADOW_INDEX_W-1:0] SHADOW_LAST = PK_BANK_WORDS[SHADOW_INDEX_W-1:0] - 1'b1;
+  localparam integer EC_END = PK_EC_WORDS - 1;
+  localparam [PK_EC_IDX_W-1:0] EC_LAST = EC_END[PK_EC_IDX_W-1:0];
+  localparam integer EC_WIN_LSB = PK_EC_IDX_W + 2;  // the window is 1 KiB aligned
   localparam [PK_CNT_NUM-1:0] CNT_FIRST = 1;
   localparam [LAT_W-1:0] BUILD_LAT = PK_LAT[LAT_W-1:0];
-
-  // APB
-  input wire clk;
-  input wire rst_n;
-  input wire psel;
-  input wire penable;
-  input wire pwrite;
-  // Address bits [1:0] are not decoded.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [PK_APB_AW-1:0] paddr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [DATA_W-1:0] pwdata;
-  input wire [STRB_W-1:0] pstrb;
-  // Protection has no effect on this slave.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [PROT_W-1:0] pprot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output wire [DATA_W-1:0] prdata;
-  output wire pready;
-  output wire pslverr;
-
-  // CONFIGURATION AND REQUESTS
-  output wire regs_restart;
-  output wire [DATA_W-1:0] regs_ctrl;
-  output wire regs_commit_req;
-  output wire regs_capture_req;
-  output wire regs_rollback_req;
-  output wire regs_rmax_wr;
-  output wire [RMAX_W-1:0] regs_rmax;
-  output wire [PK_BANK_W-1:0] regs_shadow;
-  output wire [CURSOR_W-1:0] regs_cursor;
-  output wire [PK_FFE_TAPS-1:0] regs_ffe_mask;
-  output wire [PK_DFE_TAPS-1:0] regs_dfe_mask;
-  output wire [DATA_W-1:0] regs_tail_cfg;
-  output wire [TARGET_W-1:0] regs_agc_target;
-  output wire [DATA_W-1:0] regs_agc_gear;
-  output wire regs_agc_gain_wr;
-  output wire [PK_AGC_GW-1:0] regs_agc_gain;
-  output wire [DATA_W-1:0] regs_blw_cfg;
-  output wire [SHIFT_W-1:0] regs_mse_shift;
-  output wire [PK_MSE_W-1:0] regs_thr_blind;
-  output wire [PK_MSE_W-1:0] regs_thr_handover;
-  output wire [PK_MSE_W-1:0] regs_thr_lock_on;
-  output wire [PK_MSE_W-1:0] regs_thr_lock_off;
-  output wire [PK_MSE_W-1:0] regs_thr_rollback;
-  output wire [PK_MSE_W-1:0] regs_thr_snap;
-  output wire [SNAP_COUNT_W-1:0] regs_snap_count;
-  output wire [LIMIT_W-1:0] regs_rollback_limit;
-  output wire [AGC_LEN_W-1:0] regs_agc_len;
-  output wire [DATA_W-1:0] regs_train_cfg;
-  output wire [BUDGETS*BUDGET_W-1:0] regs_budget;
-
-  // MONITOR
-  input wire [PK_BANK_W-1:0] mon_bank_a;
-  // RMAX reads back the written value, not the one in force.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [RMAX_W-1:0] mon_rmax;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire mon_commit_pend;
-  input wire mon_capture_pend;
-  input wire mon_rollback_pend;
-  input wire mon_rmax_pend;
-  input wire mon_commit_done;
-  input wire mon_commit_refused;
-  input wire mon_capture_done;
-  input wire mon_rollback_done;
-  input wire mon_rmax_done;
-  input wire mon_snap_valid;
-  input wire [PK_MSE_W-1:0] mon_good_mse;
-
-  // SEQUENCER AND LINE CONDITIONER
-  input wire [PK_SEQ_W-1:0] seq_state;
-  input wire [PK_MSE_W-1:0] seq_mse;
-  input wire [PK_SNR_W-1:0] seq_snr;
-  input wire seq_lock;
-  input wire seq_hold;
-  input wire seq_armed;
-  input wire [PK_AGC_GW-1:0] lc_agc_gain;
-  input wire [PK_BLW_W-1:0] lc_blw_est;
-
-  // EVENTS
-  input wire evt_adc_spacing;
-  input wire evt_adc_missing;
-  input wire evt_tx_spacing;
-  input wire evt_tx_missing;
-  input wire evt_adc_wdog;
-  input wire evt_tx_wdog;
-  input wire evt_sat_lc;
-  input wire evt_sat_ffe;
-  input wire evt_sat_dfe;
-  input wire evt_sat_tail;
-  input wire evt_sat_ec;
-  input wire evt_sat_tr;
-  input wire evt_sat_adapt;
-  input wire evt_project;
-  input wire evt_reject;
-  input wire evt_slip;
-  input wire evt_seq_timeout;
-  input wire evt_relock;
-  input wire evt_rollback_limit;
-  output wire alarm;
 
   // ACCESS DECODE
   wire [PK_APB_AW-1:0] regs_addr;
@@ -228,7 +148,7 @@ module pk_regs #(
   wire regs_rd_ok;
   reg regs_mapped;
   reg regs_read_only;
-  reg [DATA_W-1:0] regs_rd_word;
+  reg [PK_REG_W-1:0] regs_rd_word;
   wire regs_err;
 
   // REGISTER SELECTS
@@ -240,8 +160,11 @@ module pk_regs #(
   wire regs_sel_agc_gain;
   wire regs_sel_mse_cfg;
   wire regs_sel_shadow;
+  wire regs_sel_ec;
   wire regs_sel_cnt;
+  wire regs_sel_ctrl;
   wire [SHADOW_INDEX_W-1:0] regs_shadow_index;
+  wire regs_ec_hit;
   wire [CNT_INDEX_W-1:0] regs_cnt_index;
 
   // CHECKS
@@ -259,42 +182,41 @@ module pk_regs #(
   wire regs_write_err;
 
   // STORED REGISTERS
-  reg [CTRL_W-1:0] regs_ctrl_q;
+  reg [PK_CTRL_W-1:0] regs_ctrl_q;
   reg [PK_ALM_W-1:0] regs_alarm_mask_q;
-  reg [CURSOR_W-1:0] regs_cursor_q;
+  reg [PK_CURSOR_W-1:0] regs_cursor_q;
   reg [PK_FFE_TAPS-1:0] regs_ffe_mask_q;
   reg [PK_DFE_TAPS-1:0] regs_dfe_mask_q;
-  reg [DATA_W-1:0] regs_tail_cfg_q;
-  reg [RMAX_W-1:0] regs_rmax_q;
-  reg [TARGET_W-1:0] regs_agc_target_q;
-  reg [DATA_W-1:0] regs_agc_gear_q;
-  reg [PK_AGC_GW-1:0] regs_agc_gain_q;
-  reg [DATA_W-1:0] regs_blw_cfg_q;
-  reg [SHIFT_W-1:0] regs_mse_shift_q;
+  reg [PK_REG_W-1:0] regs_tail_cfg_q;
+  reg [PK_RMAX_W-1:0] regs_rmax_q;
+  reg [PK_AGC_TARGET_W-1:0] regs_agc_target_q;
+  reg [PK_REG_W-1:0] regs_agc_gear_q;
+  reg [PK_REG_W-1:0] regs_blw_cfg_q;
+  reg [PK_MSE_SHIFT_W-1:0] regs_mse_shift_q;
   reg [PK_MSE_W-1:0] regs_thr_blind_q;
   reg [PK_MSE_W-1:0] regs_thr_handover_q;
   reg [PK_MSE_W-1:0] regs_thr_lock_on_q;
   reg [PK_MSE_W-1:0] regs_thr_lock_off_q;
   reg [PK_MSE_W-1:0] regs_thr_rollback_q;
   reg [PK_MSE_W-1:0] regs_thr_snap_q;
-  reg [SNAP_COUNT_W-1:0] regs_snap_count_q;
-  reg [LIMIT_W-1:0] regs_rollback_limit_q;
-  reg [AGC_LEN_W-1:0] regs_agc_len_q;
-  reg [DATA_W-1:0] regs_train_cfg_q;
-  reg [BUDGET_W-1:0] regs_budget_agc_q;
-  reg [BUDGET_W-1:0] regs_budget_blind_q;
-  reg [BUDGET_W-1:0] regs_budget_sync_q;
-  reg [BUDGET_W-1:0] regs_budget_train_q;
-  reg [BUDGET_W-1:0] regs_budget_data_q;
-  reg [DATA_W-1:0] regs_adapt_cfg_q;
-  reg [DATA_W-1:0] regs_gear_ffe_q;
-  reg [DATA_W-1:0] regs_gear_dfe_q;
-  reg [DATA_W-1:0] regs_gear_gain_q;
-  reg [DATA_W-1:0] regs_gear_pole_q;
-  reg [DATA_W-1:0] regs_gear_len_q;
-  reg [DATA_W-1:0] regs_freeze_q;
-  reg [DATA_W-1:0] regs_ec_cfg_q;
-  reg [DATA_W-1:0] regs_tr_cfg_q;
+  reg [PK_SNAP_COUNT_W-1:0] regs_snap_count_q;
+  reg [PK_ROLLBACK_LIMIT_W-1:0] regs_rollback_limit_q;
+  reg [PK_AGC_LEN_W-1:0] regs_agc_len_q;
+  reg [PK_REG_W-1:0] regs_train_cfg_q;
+  reg [PK_BUDGET_W-1:0] regs_budget_agc_q;
+  reg [PK_BUDGET_W-1:0] regs_budget_blind_q;
+  reg [PK_BUDGET_W-1:0] regs_budget_sync_q;
+  reg [PK_BUDGET_W-1:0] regs_budget_train_q;
+  reg [PK_BUDGET_W-1:0] regs_budget_data_q;
+  reg [PK_REG_W-1:0] regs_adapt_cfg_q;
+  reg [PK_REG_W-1:0] regs_gear_ffe_q;
+  reg [PK_REG_W-1:0] regs_gear_dfe_q;
+  reg [PK_REG_W-1:0] regs_gear_gain_q;
+  reg [PK_REG_W-1:0] regs_gear_pole_q;
+  reg [PK_REG_W-1:0] regs_gear_len_q;
+  reg [PK_REG_W-1:0] regs_freeze_q;
+  reg [PK_REG_W-1:0] regs_ec_cfg_q;
+  reg [PK_REG_W-1:0] regs_tr_cfg_q;
 
   // EVENTS, CAUSES AND REQUEST HISTORY
   reg [PK_EVT_W-1:0] regs_event_q;
@@ -304,13 +226,10 @@ module pk_regs #(
   reg [PK_ALM_W-1:0] regs_alarm_cause_set;
   wire [PK_ALM_W-1:0] regs_alarm_cause_clr;
   reg regs_alarm_q;
-  reg regs_commit_req_q;  // accepted in the previous cycle
-  reg regs_capture_req_q;
-  reg regs_rmax_wr_q;
 
   // READ VIEWS
-  reg [DATA_W-1:0] regs_build_word;
-  reg [DATA_W-1:0] regs_status_word;
+  reg [PK_REG_W-1:0] regs_build_word;
+  reg [PK_REG_W-1:0] regs_status_word;
   wire [PK_WORD_W-1:0] regs_shadow_word;
   wire [PK_CNT_W-1:0] regs_cnt_word;
   reg [PK_CNT_NUM-1:0] regs_cnt_inc;
@@ -327,9 +246,10 @@ module pk_regs #(
 
   assign pready = rst_n;
   assign pslverr = regs_access & regs_err;
-  assign prdata = regs_rd_ok ? regs_rd_word : {DATA_W{1'b0}};
+  assign prdata = regs_rd_ok ? regs_rd_word : {PK_REG_W{1'b0}};
 
   // REGISTER SELECTS
+  assign regs_sel_ctrl = regs_addr == PK_REG_CTRL;
   assign regs_sel_cmd = regs_addr == PK_REG_CMD;
   assign regs_sel_event = regs_addr == PK_REG_EVENT;
   assign regs_sel_alarm_cause = regs_addr == PK_REG_ALARM_CAUSE;
@@ -343,17 +263,24 @@ module pk_regs #(
       (regs_addr[PK_APB_AW-1:SHADOW_INDEX_W+2] == PK_REG_SHADOW[PK_APB_AW-1:SHADOW_INDEX_W+2]) &&
       (regs_shadow_index <= SHADOW_LAST);
 
+  // Echo coefficient window, mapped only with the echo canceller
+  assign regs_ec_idx = regs_addr[EC_WIN_LSB-1:2];
+  assign regs_ec_hit =
+      (regs_addr[PK_APB_AW-1:EC_WIN_LSB] == PK_REG_EC_COEF[PK_APB_AW-1:EC_WIN_LSB]) &&
+      (regs_ec_idx <= EC_LAST);
+  assign regs_sel_ec = (EC_ENABLE != 0) && regs_ec_hit;
+
   assign regs_cnt_index = regs_addr[CNT_INDEX_W+1:2];
   assign regs_sel_cnt =
       regs_addr[PK_APB_AW-1:CNT_INDEX_W+2] == PK_REG_CNT_BASE[PK_APB_AW-1:CNT_INDEX_W+2];
 
   // PENDING REQUESTS
-  // Local copies refuse the access right after a request whatever the monitor's flag timing.
-  assign regs_commit_busy = mon_commit_pend | regs_commit_req_q;
-  assign regs_capture_busy = mon_capture_pend | regs_capture_req_q;
-  assign regs_rmax_busy = mon_rmax_pend | regs_rmax_wr_q;
-  // S is also locked in the copy cycle, in case the pending flag has already dropped.
-  assign regs_shadow_locked = regs_capture_busy | mon_capture_done;
+  // The monitor's flags rise in the cycle after a request, so they already
+  // refuse a second request in the next access phase.
+  assign regs_commit_busy = mon_commit_pend;
+  assign regs_capture_busy = mon_capture_pend;
+  assign regs_rmax_busy = mon_rmax_pend;
+  assign regs_shadow_locked = mon_capture_pend;
 
   // WRITE CHECKS
   assign regs_cmd_commit = pwdata == CMD_COMMIT_WORD;
@@ -366,13 +293,13 @@ module pk_regs #(
       (regs_cmd_rollback & ~mon_snap_valid);
 
   assign regs_rmax_range_err =
-      (|pwdata[DATA_W-1:RMAX_W]) |
-      (pwdata[RMAX_W-1:0] < PK_RMAX_MIN) |
-      (pwdata[RMAX_W-1:0] > PK_RMAX_MAX);
+      (|pwdata[PK_REG_W-1:PK_RMAX_W]) |
+      (pwdata[PK_RMAX_W-1:0] < PK_RMAX_MIN) |
+      (pwdata[PK_RMAX_W-1:0] > PK_RMAX_MAX);
   assign regs_rmax_err = regs_rmax_range_err | regs_rmax_busy | regs_commit_busy;
 
   assign regs_mse_err =
-      (pwdata[SHIFT_W-1:0] < PK_MSE_SHIFT_MIN) | (pwdata[SHIFT_W-1:0] > PK_MSE_SHIFT_MAX);
+      (pwdata[PK_MSE_SHIFT_W-1:0] < PK_MSE_SHIFT_MIN) | (pwdata[PK_MSE_SHIFT_W-1:0] > PK_MSE_SHIFT_MAX);
 
   assign regs_write_err =
       (pstrb != STRB_ALL) |
@@ -393,50 +320,51 @@ module pk_regs #(
   always @(*) begin
     regs_mapped = 1'b1;
     regs_read_only = 1'b0;
-    regs_rd_word = {DATA_W{1'b0}};
+    regs_rd_word = {PK_REG_W{1'b0}};
     case (regs_addr)
       PK_REG_BUILD: begin
         regs_read_only = 1'b1;
         regs_rd_word   = regs_build_word;
       end
       PK_REG_CTRL: regs_rd_word = regs_ctrl;
-      PK_REG_CMD: regs_rd_word = {DATA_W{1'b0}};
+      PK_REG_CMD: regs_rd_word = {PK_REG_W{1'b0}};
       PK_REG_STATUS: begin
         regs_read_only = 1'b1;
         regs_rd_word   = regs_status_word;
       end
-      PK_REG_EVENT: regs_rd_word = {{(DATA_W - PK_EVT_W) {1'b0}}, regs_event_q};
-      PK_REG_ALARM_CAUSE: regs_rd_word = {{(DATA_W - PK_ALM_W) {1'b0}}, regs_alarm_cause_q};
-      PK_REG_ALARM_MASK: regs_rd_word = {{(DATA_W - PK_ALM_W) {1'b0}}, regs_alarm_mask_q};
-      PK_REG_CURSOR: regs_rd_word = {{(DATA_W - CURSOR_W) {1'b0}}, regs_cursor_q};
+      PK_REG_EVENT: regs_rd_word = {{(PK_REG_W - PK_EVT_W) {1'b0}}, regs_event_q};
+      PK_REG_ALARM_CAUSE: regs_rd_word = {{(PK_REG_W - PK_ALM_W) {1'b0}}, regs_alarm_cause_q};
+      PK_REG_ALARM_MASK: regs_rd_word = {{(PK_REG_W - PK_ALM_W) {1'b0}}, regs_alarm_mask_q};
+      PK_REG_CURSOR: regs_rd_word = {{(PK_REG_W - PK_CURSOR_W) {1'b0}}, regs_cursor_q};
       PK_REG_FFE_MASK: regs_rd_word = regs_ffe_mask_q;
-      PK_REG_DFE_MASK: regs_rd_word = {{(DATA_W - PK_DFE_TAPS) {1'b0}}, regs_dfe_mask_q};
+      PK_REG_DFE_MASK: regs_rd_word = {{(PK_REG_W - PK_DFE_TAPS) {1'b0}}, regs_dfe_mask_q};
       PK_REG_TAIL_CFG: regs_rd_word = regs_tail_cfg_q;
-      PK_REG_RMAX: regs_rd_word = {{(DATA_W - RMAX_W) {1'b0}}, regs_rmax_q};
-      PK_REG_AGC_TARGET: regs_rd_word = {{(DATA_W - TARGET_W) {1'b0}}, regs_agc_target_q};
+      PK_REG_RMAX: regs_rd_word = {{(PK_REG_W - PK_RMAX_W) {1'b0}}, regs_rmax_q};
+      PK_REG_AGC_TARGET: regs_rd_word = {{(PK_REG_W - PK_AGC_TARGET_W) {1'b0}}, regs_agc_target_q};
       PK_REG_AGC_GEAR: regs_rd_word = regs_agc_gear_q;
-      PK_REG_AGC_GAIN: regs_rd_word = {{(DATA_W - PK_AGC_GW) {1'b0}}, lc_agc_gain};
+      PK_REG_AGC_GAIN: regs_rd_word = {{(PK_REG_W - PK_AGC_GW) {1'b0}}, lc_agc_gain};
       PK_REG_BLW_CFG: regs_rd_word = regs_blw_cfg_q;
       PK_REG_BLW_EST: begin
         regs_read_only = 1'b1;
-        regs_rd_word   = {{(DATA_W - PK_BLW_W) {1'b0}}, lc_blw_est};
+        regs_rd_word   = {{(PK_REG_W - PK_BLW_W) {1'b0}}, lc_blw_est};
       end
-      PK_REG_MSE_CFG: regs_rd_word = {{(DATA_W - SHIFT_W) {1'b0}}, regs_mse_shift_q};
-      PK_REG_THR_BLIND: regs_rd_word = {{(DATA_W - PK_MSE_W) {1'b0}}, regs_thr_blind_q};
-      PK_REG_THR_HANDOVER: regs_rd_word = {{(DATA_W - PK_MSE_W) {1'b0}}, regs_thr_handover_q};
-      PK_REG_THR_LOCK_ON: regs_rd_word = {{(DATA_W - PK_MSE_W) {1'b0}}, regs_thr_lock_on_q};
-      PK_REG_THR_LOCK_OFF: regs_rd_word = {{(DATA_W - PK_MSE_W) {1'b0}}, regs_thr_lock_off_q};
-      PK_REG_THR_ROLLBACK: regs_rd_word = {{(DATA_W - PK_MSE_W) {1'b0}}, regs_thr_rollback_q};
-      PK_REG_THR_SNAP: regs_rd_word = {{(DATA_W - PK_MSE_W) {1'b0}}, regs_thr_snap_q};
-      PK_REG_SNAP_COUNT: regs_rd_word = {{(DATA_W - SNAP_COUNT_W) {1'b0}}, regs_snap_count_q};
-      PK_REG_ROLLBACK_CFG: regs_rd_word = {{(DATA_W - LIMIT_W) {1'b0}}, regs_rollback_limit_q};
-      PK_REG_AGC_LEN: regs_rd_word = {{(DATA_W - AGC_LEN_W) {1'b0}}, regs_agc_len_q};
+      PK_REG_MSE_CFG: regs_rd_word = {{(PK_REG_W - PK_MSE_SHIFT_W) {1'b0}}, regs_mse_shift_q};
+      PK_REG_THR_BLIND: regs_rd_word = {{(PK_REG_W - PK_MSE_W) {1'b0}}, regs_thr_blind_q};
+      PK_REG_THR_HANDOVER: regs_rd_word = {{(PK_REG_W - PK_MSE_W) {1'b0}}, regs_thr_handover_q};
+      PK_REG_THR_LOCK_ON: regs_rd_word = {{(PK_REG_W - PK_MSE_W) {1'b0}}, regs_thr_lock_on_q};
+      PK_REG_THR_LOCK_OFF: regs_rd_word = {{(PK_REG_W - PK_MSE_W) {1'b0}}, regs_thr_lock_off_q};
+      PK_REG_THR_ROLLBACK: regs_rd_word = {{(PK_REG_W - PK_MSE_W) {1'b0}}, regs_thr_rollback_q};
+      PK_REG_THR_SNAP: regs_rd_word = {{(PK_REG_W - PK_MSE_W) {1'b0}}, regs_thr_snap_q};
+      PK_REG_SNAP_COUNT: regs_rd_word = {{(PK_REG_W - PK_SNAP_COUNT_W) {1'b0}}, regs_snap_count_q};
+      PK_REG_ROLLBACK_CFG:
+      regs_rd_word = {{(PK_REG_W - PK_ROLLBACK_LIMIT_W) {1'b0}}, regs_rollback_limit_q};
+      PK_REG_AGC_LEN: regs_rd_word = {{(PK_REG_W - PK_AGC_LEN_W) {1'b0}}, regs_agc_len_q};
       PK_REG_TRAIN_CFG: regs_rd_word = regs_train_cfg_q;
-      PK_REG_BUDGET_AGC: regs_rd_word = {{(DATA_W - BUDGET_W) {1'b0}}, regs_budget_agc_q};
-      PK_REG_BUDGET_BLIND: regs_rd_word = {{(DATA_W - BUDGET_W) {1'b0}}, regs_budget_blind_q};
-      PK_REG_BUDGET_SYNC: regs_rd_word = {{(DATA_W - BUDGET_W) {1'b0}}, regs_budget_sync_q};
-      PK_REG_BUDGET_TRAIN: regs_rd_word = {{(DATA_W - BUDGET_W) {1'b0}}, regs_budget_train_q};
-      PK_REG_BUDGET_DATA: regs_rd_word = {{(DATA_W - BUDGET_W) {1'b0}}, regs_budget_data_q};
+      PK_REG_BUDGET_AGC: regs_rd_word = {{(PK_REG_W - PK_BUDGET_W) {1'b0}}, regs_budget_agc_q};
+      PK_REG_BUDGET_BLIND: regs_rd_word = {{(PK_REG_W - PK_BUDGET_W) {1'b0}}, regs_budget_blind_q};
+      PK_REG_BUDGET_SYNC: regs_rd_word = {{(PK_REG_W - PK_BUDGET_W) {1'b0}}, regs_budget_sync_q};
+      PK_REG_BUDGET_TRAIN: regs_rd_word = {{(PK_REG_W - PK_BUDGET_W) {1'b0}}, regs_budget_train_q};
+      PK_REG_BUDGET_DATA: regs_rd_word = {{(PK_REG_W - PK_BUDGET_W) {1'b0}}, regs_budget_data_q};
       PK_REG_ADAPT_CFG: regs_rd_word = regs_adapt_cfg_q;
       PK_REG_GEAR_FFE: regs_rd_word = regs_gear_ffe_q;
       PK_REG_GEAR_DFE: regs_rd_word = regs_gear_dfe_q;
@@ -446,24 +374,31 @@ module pk_regs #(
       PK_REG_FREEZE: regs_rd_word = regs_freeze_q;
       PK_REG_EC_CFG: regs_rd_word = regs_ec_cfg_q;
       PK_REG_TR_CFG: regs_rd_word = regs_tr_cfg_q;
-      PK_REG_TR_STATUS: regs_read_only = 1'b1;
+      PK_REG_TR_STATUS: begin
+        regs_read_only = 1'b1;
+        regs_rd_word   = tr_status;
+      end
       PK_REG_MSE: begin
         regs_read_only = 1'b1;
-        regs_rd_word   = {{(DATA_W - PK_MSE_W) {1'b0}}, seq_mse};
+        regs_rd_word   = {{(PK_REG_W - PK_MSE_W) {1'b0}}, seq_mse};
       end
       PK_REG_SNR: begin
         regs_read_only = 1'b1;
-        regs_rd_word   = {{(DATA_W - PK_SNR_W) {1'b0}}, seq_snr};
+        regs_rd_word   = {{(PK_REG_W - PK_SNR_W) {1'b0}}, seq_snr};
       end
       PK_REG_GOOD_MSE: begin
         regs_read_only = 1'b1;
-        regs_rd_word   = {{(DATA_W - PK_MSE_W) {1'b0}}, mon_good_mse};
+        regs_rd_word   = {{(PK_REG_W - PK_MSE_W) {1'b0}}, mon_good_mse};
       end
       default: begin
         if (regs_sel_shadow) begin
-          regs_rd_word = {{(DATA_W - PK_WORD_W) {regs_shadow_word[PK_WORD_W-1]}}, regs_shadow_word};
+          regs_rd_word = {
+            {(PK_REG_W - PK_WORD_W) {regs_shadow_word[PK_WORD_W-1]}}, regs_shadow_word
+          };
         end else if (regs_sel_cnt) begin
-          regs_rd_word = {{(DATA_W - PK_CNT_W) {1'b0}}, regs_cnt_word};
+          regs_rd_word = {{(PK_REG_W - PK_CNT_W) {1'b0}}, regs_cnt_word};
+        end else if (regs_sel_ec) begin
+          regs_rd_word = {{(PK_REG_W - PK_EC_CW) {1'b0}}, ec_rdata};
         end else begin
           regs_mapped = 1'b0;
         end
@@ -473,7 +408,7 @@ module pk_regs #(
 
   // BUILD AND STATUS
   always @(*) begin
-    regs_build_word = {DATA_W{1'b0}};
+    regs_build_word = {PK_REG_W{1'b0}};
     regs_build_word[VERSION_W-1:0] = PK_BUILD_VERSION;
     regs_build_word[PK_BUILD_EC] = EC_ENABLE != 0;
     regs_build_word[PK_BUILD_TR] = TR_ENABLE != 0;
@@ -482,7 +417,7 @@ module pk_regs #(
   end
 
   always @(*) begin
-    regs_status_word = {DATA_W{1'b0}};
+    regs_status_word = {PK_REG_W{1'b0}};
     regs_status_word[PK_STAT_LOCK] = seq_lock;
     regs_status_word[PK_STAT_ALARM] = regs_alarm_q;
     regs_status_word[PK_STAT_SEQ_LSB+:PK_SEQ_W] = seq_state;
@@ -499,16 +434,15 @@ module pk_regs #(
   // CONFIGURATION REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_ctrl_q <= PK_CTRL_RESET[CTRL_W-1:0];
+      regs_ctrl_q <= PK_CTRL_RESET[PK_CTRL_W-1:0];
       regs_alarm_mask_q <= PK_ALARM_MASK_RESET;
-      regs_cursor_q <= {CURSOR_W{1'b0}};
+      regs_cursor_q <= {PK_CURSOR_W{1'b0}};
       regs_ffe_mask_q <= PK_FFE_MASK_RESET;
       regs_dfe_mask_q <= PK_DFE_MASK_RESET;
-      regs_tail_cfg_q <= {DATA_W{1'b0}};
+      regs_tail_cfg_q <= {PK_REG_W{1'b0}};
       regs_rmax_q <= PK_RMAX_MAX;
       regs_agc_target_q <= PK_AGC_TARGET_RESET;
       regs_agc_gear_q <= PK_AGC_GEAR_RESET;
-      regs_agc_gain_q <= PK_AGC_GAIN_RESET;
       regs_blw_cfg_q <= PK_BLW_CFG_RESET;
       regs_mse_shift_q <= PK_MSE_SHIFT_RESET;
       regs_thr_blind_q <= PK_THR_BLIND_RESET;
@@ -526,45 +460,44 @@ module pk_regs #(
       regs_budget_sync_q <= PK_BUDGET_SYNC_RESET;
       regs_budget_train_q <= PK_BUDGET_TRAIN_RESET;
       regs_budget_data_q <= PK_BUDGET_DATA_RESET;
-      regs_adapt_cfg_q <= {DATA_W{1'b0}};
-      regs_gear_ffe_q <= {DATA_W{1'b0}};
-      regs_gear_dfe_q <= {DATA_W{1'b0}};
-      regs_gear_gain_q <= {DATA_W{1'b0}};
-      regs_gear_pole_q <= {DATA_W{1'b0}};
-      regs_gear_len_q <= {DATA_W{1'b0}};
-      regs_freeze_q <= {DATA_W{1'b0}};
-      regs_ec_cfg_q <= {DATA_W{1'b0}};
-      regs_tr_cfg_q <= {DATA_W{1'b0}};
+      regs_adapt_cfg_q <= {PK_REG_W{1'b0}};
+      regs_gear_ffe_q <= {PK_REG_W{1'b0}};
+      regs_gear_dfe_q <= {PK_REG_W{1'b0}};
+      regs_gear_gain_q <= {PK_REG_W{1'b0}};
+      regs_gear_pole_q <= {PK_REG_W{1'b0}};
+      regs_gear_len_q <= {PK_REG_W{1'b0}};
+      regs_freeze_q <= {PK_REG_W{1'b0}};
+      regs_ec_cfg_q <= {PK_REG_W{1'b0}};
+      regs_tr_cfg_q <= {PK_REG_W{1'b0}};
     end else if (regs_wr_ok) begin
       case (regs_addr)
-        PK_REG_CTRL: regs_ctrl_q <= pwdata[CTRL_W-1:0];
+        PK_REG_CTRL: regs_ctrl_q <= pwdata[PK_CTRL_W-1:0];
         PK_REG_ALARM_MASK: regs_alarm_mask_q <= pwdata[PK_ALM_W-1:0];
-        PK_REG_CURSOR: regs_cursor_q <= pwdata[CURSOR_W-1:0];
+        PK_REG_CURSOR: regs_cursor_q <= pwdata[PK_CURSOR_W-1:0];
         PK_REG_FFE_MASK: regs_ffe_mask_q <= pwdata[PK_FFE_TAPS-1:0];
         PK_REG_DFE_MASK: regs_dfe_mask_q <= pwdata[PK_DFE_TAPS-1:0];
         PK_REG_TAIL_CFG: regs_tail_cfg_q <= pwdata & PK_TAIL_CFG_MASK;
-        PK_REG_RMAX: regs_rmax_q <= pwdata[RMAX_W-1:0];
-        PK_REG_AGC_TARGET: regs_agc_target_q <= pwdata[TARGET_W-1:0];
+        PK_REG_RMAX: regs_rmax_q <= pwdata[PK_RMAX_W-1:0];
+        PK_REG_AGC_TARGET: regs_agc_target_q <= pwdata[PK_AGC_TARGET_W-1:0];
         PK_REG_AGC_GEAR: regs_agc_gear_q <= pwdata & PK_AGC_GEAR_MASK;
-        PK_REG_AGC_GAIN: regs_agc_gain_q <= pwdata[PK_AGC_GW-1:0];
         PK_REG_BLW_CFG: regs_blw_cfg_q <= pwdata & PK_BLW_CFG_MASK;
-        PK_REG_MSE_CFG: regs_mse_shift_q <= pwdata[SHIFT_W-1:0];
+        PK_REG_MSE_CFG: regs_mse_shift_q <= pwdata[PK_MSE_SHIFT_W-1:0];
         PK_REG_THR_BLIND: regs_thr_blind_q <= pwdata[PK_MSE_W-1:0];
         PK_REG_THR_HANDOVER: regs_thr_handover_q <= pwdata[PK_MSE_W-1:0];
         PK_REG_THR_LOCK_ON: regs_thr_lock_on_q <= pwdata[PK_MSE_W-1:0];
         PK_REG_THR_LOCK_OFF: regs_thr_lock_off_q <= pwdata[PK_MSE_W-1:0];
         PK_REG_THR_ROLLBACK: regs_thr_rollback_q <= pwdata[PK_MSE_W-1:0];
         PK_REG_THR_SNAP: regs_thr_snap_q <= pwdata[PK_MSE_W-1:0];
-        PK_REG_SNAP_COUNT: regs_snap_count_q <= pwdata[SNAP_COUNT_W-1:0];
-        PK_REG_ROLLBACK_CFG: regs_rollback_limit_q <= pwdata[LIMIT_W-1:0];
-        PK_REG_AGC_LEN: regs_agc_len_q <= pwdata[AGC_LEN_W-1:0];
+        PK_REG_SNAP_COUNT: regs_snap_count_q <= pwdata[PK_SNAP_COUNT_W-1:0];
+        PK_REG_ROLLBACK_CFG: regs_rollback_limit_q <= pwdata[PK_ROLLBACK_LIMIT_W-1:0];
+        PK_REG_AGC_LEN: regs_agc_len_q <= pwdata[PK_AGC_LEN_W-1:0];
         PK_REG_TRAIN_CFG: regs_train_cfg_q <= pwdata & PK_TRAIN_CFG_MASK;
-        PK_REG_BUDGET_AGC: regs_budget_agc_q <= pwdata[BUDGET_W-1:0];
-        PK_REG_BUDGET_BLIND: regs_budget_blind_q <= pwdata[BUDGET_W-1:0];
-        PK_REG_BUDGET_SYNC: regs_budget_sync_q <= pwdata[BUDGET_W-1:0];
-        PK_REG_BUDGET_TRAIN: regs_budget_train_q <= pwdata[BUDGET_W-1:0];
-        PK_REG_BUDGET_DATA: regs_budget_data_q <= pwdata[BUDGET_W-1:0];
-        PK_REG_ADAPT_CFG: regs_adapt_cfg_q <= pwdata;
+        PK_REG_BUDGET_AGC: regs_budget_agc_q <= pwdata[PK_BUDGET_W-1:0];
+        PK_REG_BUDGET_BLIND: regs_budget_blind_q <= pwdata[PK_BUDGET_W-1:0];
+        PK_REG_BUDGET_SYNC: regs_budget_sync_q <= pwdata[PK_BUDGET_W-1:0];
+        PK_REG_BUDGET_TRAIN: regs_budget_train_q <= pwdata[PK_BUDGET_W-1:0];
+        PK_REG_BUDGET_DATA: regs_budget_data_q <= pwdata[PK_BUDGET_W-1:0];
+        PK_REG_ADAPT_CFG: regs_adapt_cfg_q <= pwdata & PK_ADAPT_CFG_MASK;
         PK_REG_GEAR_FFE: regs_gear_ffe_q <= pwdata & PK_GEAR_MASK;
         PK_REG_GEAR_DFE: regs_gear_dfe_q <= pwdata & PK_GEAR_MASK;
         PK_REG_GEAR_GAIN: regs_gear_gain_q <= pwdata & PK_GEAR_MASK;
@@ -583,23 +516,22 @@ module pk_regs #(
   assign regs_capture_req = regs_wr_ok & regs_sel_cmd & pwdata[PK_CMD_CAPTURE];
   assign regs_rollback_req = regs_wr_ok & regs_sel_cmd & pwdata[PK_CMD_ROLLBACK];
 
-  // The new rmax and gain are passed on in the write cycle itself.
+  // The new rmax and gain are passed on in the write cycle itself. The gain
+  // is valid only with its strobe, and AGC_GAIN reads the gain in use.
   assign regs_rmax_wr = regs_wr_ok & regs_sel_rmax;
-  assign regs_rmax = regs_rmax_wr ? pwdata[RMAX_W-1:0] : regs_rmax_q;
+  assign regs_rmax = regs_rmax_wr ? pwdata[PK_RMAX_W-1:0] : regs_rmax_q;
   assign regs_agc_gain_wr = regs_wr_ok & regs_sel_agc_gain;
-  assign regs_agc_gain = regs_agc_gain_wr ? pwdata[PK_AGC_GW-1:0] : regs_agc_gain_q;
+  assign regs_agc_gain = pwdata[PK_AGC_GW-1:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_commit_req_q <= 1'b0;
-      regs_capture_req_q <= 1'b0;
-      regs_rmax_wr_q <= 1'b0;
-    end else begin
-      regs_commit_req_q <= regs_commit_req;
-      regs_capture_req_q <= regs_capture_req;
-      regs_rmax_wr_q <= regs_rmax_wr;
-    end
-  end
+  // Restart as it will be after this edge, for ports that are registered
+  assign regs_restart_next = (regs_wr_ok & regs_sel_ctrl) ? pwdata[PK_CTRL_RESTART] :
+      regs_ctrl_q[PK_CTRL_RESTART];
+
+  // ECHO COEFFICIENT ACCESS
+  // The read starts in the setup phase, so the word is there in the access phase.
+  assign regs_ec_rd = psel & ~penable & ~pwrite & rst_n & regs_sel_ec;
+  assign regs_ec_wr = regs_wr_ok & regs_sel_ec;
+  assign regs_ec_wdata = pwdata[PK_EC_CW-1:0];
 
   // EVENTS
   assign regs_sat_any =
@@ -691,14 +623,14 @@ module pk_regs #(
       .shadow_wr_en   (regs_wr_ok & regs_sel_shadow),
       .shadow_wr_index(regs_shadow_index),
       .shadow_wr_data (pwdata[PK_WORD_W-1:0]),
-      .shadow_capture (mon_capture_done),
-      .shadow_bank_in (mon_bank_a),
+      .shadow_capture (mon_capture_take),
+      .shadow_bank_in (mon_capture_bank),
       .shadow_bank    (regs_shadow)
   );
 
   // CONFIGURATION OUTPUTS
   assign regs_restart = regs_ctrl_q[PK_CTRL_RESTART];
-  assign regs_ctrl = {{(DATA_W - CTRL_W) {1'b0}}, regs_ctrl_q};
+  assign regs_ctrl = {{(PK_REG_W - PK_CTRL_W) {1'b0}}, regs_ctrl_q};
   assign regs_cursor = regs_cursor_q;
   assign regs_ffe_mask = regs_ffe_mask_q;
   assign regs_dfe_mask = regs_dfe_mask_q;
@@ -717,6 +649,15 @@ module pk_regs #(
   assign regs_rollback_limit = regs_rollback_limit_q;
   assign regs_agc_len = regs_agc_len_q;
   assign regs_train_cfg = regs_train_cfg_q;
+  assign regs_adapt_cfg = regs_adapt_cfg_q;
+  assign regs_gear_ffe = regs_gear_ffe_q;
+  assign regs_gear_dfe = regs_gear_dfe_q;
+  assign regs_gear_gain = regs_gear_gain_q;
+  assign regs_gear_pole = regs_gear_pole_q;
+  assign regs_gear_len = regs_gear_len_q;
+  assign regs_freeze = regs_freeze_q;
+  assign regs_ec_cfg = regs_ec_cfg_q;
+  assign regs_tr_cfg = regs_tr_cfg_q;
   assign regs_budget = {
     regs_budget_data_q,
     regs_budget_train_q,

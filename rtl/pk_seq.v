@@ -1,62 +1,62 @@
 // Receiver sequencer: states, PRBS synchronization, budgets, lock and rollback supervision.
+`include "pk_consts.vh"
+
 module pk_seq (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         regs_restart,
-    input  wire         cfg_auto_restart,
-    input  wire         cfg_agc_track,
-    input  wire         cfg_agc_freeze,
-    input  wire [  3:0] cfg_mse_shift,
-    input  wire [ 23:0] cfg_thr_blind,
-    input  wire [ 23:0] cfg_thr_handover,
-    input  wire [ 23:0] cfg_thr_lock_on,
-    input  wire [ 23:0] cfg_thr_lock_off,
-    input  wire [ 23:0] cfg_thr_rollback,
-    input  wire [  7:0] cfg_rollback_limit,
-    input  wire [ 19:0] cfg_agc_len,
-    input  wire [ 15:0] cfg_train_min,
-    input  wire [  7:0] cfg_train_verify,
-    input  wire [119:0] cfg_budget,
-    input  wire         dec_strobe,
-    input  wire [  2:0] dec_symbol,
-    input  wire [ 11:0] dec_error,
-    input  wire         adc_wdog_active,
-    input  wire         tx_wdog_active,
-    input  wire         mon_rollback_done,
-    input  wire [ 23:0] mon_good_mse,
-    output reg          seq_restart_pulse,
-    output wire [  2:0] seq_state,
-    output wire [  1:0] seq_mode,
-    output wire [  2:0] seq_ref_sym,
-    output wire [ 23:0] seq_mse,
-    output wire         seq_mse_valid,
-    output wire [ 15:0] seq_snr,
-    output wire         seq_lock,
-    output reg          seq_hold,
-    output reg          seq_armed,
-    output wire         seq_rollback_req,
-    output wire         seq_agc_enable,
-    output wire         seq_agc_start,
-    output reg          seq_timeout_evt,
-    output reg          seq_relock_evt,
-    output reg          seq_rollback_limit_evt
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              regs_restart,
+    input  wire                              regs_restart_next,
+    input  wire                              cfg_auto_restart,
+    input  wire                              cfg_agc_track,
+    input  wire                              cfg_agc_freeze,
+    input  wire [        PK_MSE_SHIFT_W-1:0] cfg_mse_shift,
+    input  wire [              PK_MSE_W-1:0] cfg_thr_blind,
+    input  wire [              PK_MSE_W-1:0] cfg_thr_handover,
+    input  wire [              PK_MSE_W-1:0] cfg_thr_lock_on,
+    input  wire [              PK_MSE_W-1:0] cfg_thr_lock_off,
+    input  wire [              PK_MSE_W-1:0] cfg_thr_rollback,
+    input  wire [   PK_ROLLBACK_LIMIT_W-1:0] cfg_rollback_limit,
+    input  wire [          PK_AGC_LEN_W-1:0] cfg_agc_len,
+    input  wire [        PK_TRAIN_MIN_W-1:0] cfg_train_min,
+    input  wire [     PK_TRAIN_VERIFY_W-1:0] cfg_train_verify,
+    input  wire [PK_BUDGETS*PK_BUDGET_W-1:0] cfg_budget,
+    input  wire                              dec_strobe,
+    input  wire [              PK_SYM_W-1:0] dec_symbol,
+    input  wire [              PK_ERR_W-1:0] dec_error,
+    input  wire                              adc_wdog_active,
+    input  wire                              adc_wdog_next,
+    input  wire                              tx_wdog_active,
+    input  wire                              tx_wdog_next,
+    input  wire                              mon_rollback_done,
+    input  wire [              PK_MSE_W-1:0] mon_good_mse,
+    output reg                               seq_restart_pulse,
+    output wire                              seq_restart_pulse_next,
+    output wire [              PK_SEQ_W-1:0] seq_state,
+    output wire [             PK_MODE_W-1:0] seq_mode,
+    output wire [              PK_SYM_W-1:0] seq_ref_sym,
+    output wire [              PK_MSE_W-1:0] seq_mse,
+    output wire                              seq_mse_valid,
+    output wire [              PK_SNR_W-1:0] seq_snr,
+    output wire                              seq_lock,
+    output reg                               seq_hold,
+    output reg                               seq_armed,
+    output wire                              seq_rollback_req,
+    output wire                              seq_agc_enable,
+    output wire                              seq_agc_start,
+    output reg                               seq_timeout_evt,
+    output reg                               seq_relock_evt,
+    output reg                               seq_rollback_limit_evt
 );
 
-  // The shared include carries constants of every unit.
-  // verilator lint_off UNUSEDPARAM
-  `include "pk_defs.vh"
-  // verilator lint_on UNUSEDPARAM
-
-  localparam integer BUDGET_W = 24;  // ticks of PK_PRESCALE cycles
   localparam integer PRESCALE_W = $clog2(PK_PRESCALE);
   localparam integer COUNT_W = 20;  // decisions in a state or in the hold
   localparam integer RELOCK_W = 11;
   localparam integer SEED_W = 4;
-  localparam integer VERIFY_W = 8;
-  localparam integer ROLLBACK_W = 8;
+  localparam integer VERIFY_W = PK_TRAIN_VERIFY_W;
+  localparam integer ROLLBACK_W = PK_ROLLBACK_LIMIT_W;
   localparam integer PRESCALE_END = PK_PRESCALE - 1;
   localparam [PRESCALE_W-1:0] PRESCALE_LAST = PRESCALE_END[PRESCALE_W-1:0];
-  localparam [BUDGET_W-1:0] TICKS_MAX = {BUDGET_W{1'b1}};
+  localparam [PK_BUDGET_W-1:0] TICKS_MAX = {PK_BUDGET_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] DWELL_BASE = 4;  // BLIND dwell and hold are 4 * 2^m decisions
   localparam [SEED_W-1:0] SEED_FULL = PK_PRBS_ORDER[SEED_W-1:0];
@@ -71,6 +71,7 @@ module pk_seq (
   reg  [PK_SEQ_W-1:0] state_q;
   wire [PK_SEQ_W-1:0] state_next;
   wire                seq_restart = regs_restart || seq_restart_pulse;
+  wire                seq_restart_next = regs_restart_next || seq_restart_pulse_next;
   wire                state_enter;
 
   assign seq_state = seq_restart ? PK_SEQ_IDLE : (state_q == PK_SEQ_IDLE) ? PK_SEQ_AGC : state_q;
@@ -175,7 +176,7 @@ module pk_seq (
   endfunction
 
   assign state_len = state_len_of(
-      seq_state, cfg_agc_len, dwell_len, {{(COUNT_W - 16) {1'b0}}, cfg_train_min}
+      seq_state, cfg_agc_len, dwell_len, {{(COUNT_W - PK_TRAIN_MIN_W) {1'b0}}, cfg_train_min}
   );
 
   reg count_done_s2;
@@ -255,12 +256,16 @@ module pk_seq (
   end
 
   // LOCK
+  // The lock port is the register itself. It is cleared at the edge before
+  // the first restart cycle and before the cycle in which a watchdog expires,
+  // so it falls in those cycles without gating after the flop.
   wire wdog_active = adc_wdog_active || tx_wdog_active;
+  wire wdog_next = adc_wdog_next || tx_wdog_next;
   wire lock_assert = dec_valid_s2 && (seq_state == PK_SEQ_DATA) && !lock_q && !seq_hold &&
       mse_lt_lock_on_s2 && !wdog_active;
   wire lock_release = dec_valid_s2 && lock_q && mse_gt_lock_off_s2;
 
-  assign seq_lock = lock_q && !seq_restart && !wdog_active;
+  assign seq_lock = lock_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,7 +277,7 @@ module pk_seq (
       data_locked_q <= 1'b0;
       seq_armed     <= 1'b0;
     end else begin
-      if (rollback_s2 || wdog_active) begin
+      if (seq_restart_next || rollback_s2 || wdog_next) begin
         lock_q <= 1'b0;
       end else if (lock_assert) begin
         lock_q <= 1'b1;
@@ -369,35 +374,35 @@ module pk_seq (
       (seq_mse > cfg_thr_rollback) && !mon_rollback_done && !rollback_s1;
 
   // BUDGET
-  wire [  BUDGET_W-1:0] budget_cur;
-  reg  [PRESCALE_W-1:0] prescale_q;
-  reg  [  BUDGET_W-1:0] budget_ticks_q;
+  wire [PK_BUDGET_W-1:0] budget_cur;
+  reg  [ PRESCALE_W-1:0] prescale_q;
+  reg  [PK_BUDGET_W-1:0] budget_ticks_q;
 
-  function [BUDGET_W-1:0] budget_of;
+  function [PK_BUDGET_W-1:0] budget_of;
     input [PK_SEQ_W-1:0] state;
-    input [5*BUDGET_W-1:0] budgets;
+    input [PK_BUDGETS*PK_BUDGET_W-1:0] budgets;
     begin
       case (state)
-        PK_SEQ_AGC:   budget_of = budgets[0*BUDGET_W+:BUDGET_W];
-        PK_SEQ_BLIND: budget_of = budgets[1*BUDGET_W+:BUDGET_W];
-        PK_SEQ_SYNC:  budget_of = budgets[2*BUDGET_W+:BUDGET_W];
-        PK_SEQ_TRAIN: budget_of = budgets[3*BUDGET_W+:BUDGET_W];
-        PK_SEQ_DATA:  budget_of = budgets[4*BUDGET_W+:BUDGET_W];
-        default:      budget_of = {BUDGET_W{1'b0}};
+        PK_SEQ_AGC:   budget_of = budgets[0*PK_BUDGET_W+:PK_BUDGET_W];
+        PK_SEQ_BLIND: budget_of = budgets[1*PK_BUDGET_W+:PK_BUDGET_W];
+        PK_SEQ_SYNC:  budget_of = budgets[2*PK_BUDGET_W+:PK_BUDGET_W];
+        PK_SEQ_TRAIN: budget_of = budgets[3*PK_BUDGET_W+:PK_BUDGET_W];
+        PK_SEQ_DATA:  budget_of = budgets[4*PK_BUDGET_W+:PK_BUDGET_W];
+        default:      budget_of = {PK_BUDGET_W{1'b0}};
       endcase
     end
   endfunction
 
   // The DATA budget stops at the first lock.
-  wire [BUDGET_W-1:0] budget_state = budget_of(seq_state, cfg_budget);
+  wire [PK_BUDGET_W-1:0] budget_state = budget_of(seq_state, cfg_budget);
 
-  assign budget_cur = ((seq_state == PK_SEQ_DATA) && data_locked_q) ? {BUDGET_W{1'b0}} :
+  assign budget_cur = ((seq_state == PK_SEQ_DATA) && data_locked_q) ? {PK_BUDGET_W{1'b0}} :
       budget_state;
 
   wire budget_tick = (prescale_q == PRESCALE_LAST);
-  wire [BUDGET_W-1:0] budget_ticks_next = (budget_tick && (budget_ticks_q != TICKS_MAX)) ?
+  wire [PK_BUDGET_W-1:0] budget_ticks_next = (budget_tick && (budget_ticks_q != TICKS_MAX)) ?
       budget_ticks_q + 1'b1 : budget_ticks_q;
-  wire budget_run = (budget_cur != {BUDGET_W{1'b0}});
+  wire budget_run = (budget_cur != {PK_BUDGET_W{1'b0}});
   wire budget_out = budget_run && (budget_ticks_next >= budget_cur);
 
   // TRANSITIONS
@@ -428,17 +433,19 @@ module pk_seq (
     end else begin
       state_q           <= state_next;
       seq_timeout_evt   <= timeout;
-      seq_restart_pulse <= timeout && cfg_auto_restart;
+      seq_restart_pulse <= seq_restart_pulse_next;
     end
   end
+
+  assign seq_restart_pulse_next = !seq_restart && timeout && cfg_auto_restart;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prescale_q     <= {PRESCALE_W{1'b0}};
-      budget_ticks_q <= {BUDGET_W{1'b0}};
+      budget_ticks_q <= {PK_BUDGET_W{1'b0}};
     end else if (seq_restart || state_enter) begin
       prescale_q     <= {PRESCALE_W{1'b0}};
-      budget_ticks_q <= {BUDGET_W{1'b0}};
+      budget_ticks_q <= {PK_BUDGET_W{1'b0}};
     end else if (budget_run) begin
       prescale_q     <= prescale_q + 1'b1;
       budget_ticks_q <= budget_ticks_next;

@@ -15,7 +15,8 @@ module pk_seq_grid #(
     output reg               seq_spacing_evt,
     output reg               seq_missing_evt,
     output reg               seq_wdog_evt,
-    output reg               seq_wdog_active
+    output reg               seq_wdog_active,
+    output wire              seq_wdog_next
 );
 
   localparam integer PHASE_W = $clog2(PERIOD);
@@ -74,19 +75,20 @@ module pk_seq_grid #(
 
   // WATCHDOG
   // A restart counts as a strobe taken in its last cycle, so the count starts over after it.
+  // The next state goes out too, so that lock can fall from its own register.
+  assign seq_wdog_next = !(dp_restart || strobe_take) && (wdog_fire || seq_wdog_active);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wdog_count_q    <= {WDOG_W{1'b0}};
       seq_wdog_evt    <= 1'b0;
       seq_wdog_active <= 1'b0;
     end else begin
-      seq_wdog_evt <= wdog_fire;
+      seq_wdog_evt    <= wdog_fire;
+      seq_wdog_active <= seq_wdog_next;
       if (dp_restart || strobe_take) begin
-        wdog_count_q    <= {WDOG_W{1'b0}};
-        seq_wdog_active <= 1'b0;
-      end else if (wdog_fire) begin
-        seq_wdog_active <= 1'b1;
-      end else if (!seq_wdog_active) begin
+        wdog_count_q <= {WDOG_W{1'b0}};
+      end else if (!wdog_fire && !seq_wdog_active) begin
         wdog_count_q <= wdog_count_q + 1'b1;
       end
     end

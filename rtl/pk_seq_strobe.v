@@ -1,33 +1,32 @@
 // Strobe supervisor for the ADC and transmit streams.
+`include "pk_consts.vh"
+
 module pk_seq_strobe #(
     parameter integer EC_ENABLE = 0
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        dp_restart,
-    input  wire        adc_strobe,
-    input  wire [11:0] adc_sample,
-    input  wire        tx_strobe,
-    input  wire [ 2:0] tx_symbol,
-    output wire        seq_adc_valid_s1,
-    output wire [11:0] seq_adc_sample_s1,
-    output wire        seq_adc_missing_s1,
-    output wire        seq_tx_valid_s1,
-    output wire [ 3:0] seq_tx_level_s1,
-    output wire        seq_adc_spacing_evt,
-    output wire        seq_adc_missing_evt,
-    output wire        seq_tx_spacing_evt,
-    output wire        seq_tx_missing_evt,
-    output wire        seq_adc_wdog_evt,
-    output wire        seq_tx_wdog_evt,
-    output wire        seq_adc_wdog_active,
-    output wire        seq_tx_wdog_active
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                dp_restart,
+    input  wire                adc_strobe,
+    input  wire [PK_ADC_W-1:0] adc_sample,
+    input  wire                tx_strobe,
+    input  wire [PK_SYM_W-1:0] tx_symbol,
+    output wire                seq_adc_valid_s1,
+    output wire [PK_ADC_W-1:0] seq_adc_sample_s1,
+    output wire                seq_adc_missing_s1,
+    output wire                seq_tx_valid_s1,
+    output wire [PK_LEV_W-1:0] seq_tx_level_s1,
+    output wire                seq_adc_spacing_evt,
+    output wire                seq_adc_missing_evt,
+    output wire                seq_tx_spacing_evt,
+    output wire                seq_tx_missing_evt,
+    output wire                seq_adc_wdog_evt,
+    output wire                seq_tx_wdog_evt,
+    output wire                seq_adc_wdog_active,
+    output wire                seq_tx_wdog_active,
+    output wire                seq_adc_wdog_next,
+    output wire                seq_tx_wdog_next
 );
-
-  // The shared include carries constants of every unit.
-  // verilator lint_off UNUSEDPARAM
-  `include "pk_defs.vh"
-  // verilator lint_on UNUSEDPARAM
 
   // ADC GRID
   pk_seq_grid #(
@@ -46,7 +45,8 @@ module pk_seq_strobe #(
       .seq_spacing_evt(seq_adc_spacing_evt),
       .seq_missing_evt(seq_adc_missing_evt),
       .seq_wdog_evt   (seq_adc_wdog_evt),
-      .seq_wdog_active(seq_adc_wdog_active)
+      .seq_wdog_active(seq_adc_wdog_active),
+      .seq_wdog_next  (seq_adc_wdog_next)
   );
 
   // TRANSMIT GRID
@@ -74,7 +74,8 @@ module pk_seq_strobe #(
           .seq_spacing_evt(seq_tx_spacing_evt),
           .seq_missing_evt(seq_tx_missing_evt),
           .seq_wdog_evt   (seq_tx_wdog_evt),
-          .seq_wdog_active(seq_tx_wdog_active)
+          .seq_wdog_active(seq_tx_wdog_active),
+          .seq_wdog_next  (seq_tx_wdog_next)
       );
     end else begin : g_no_tx
       // Without the echo canceller the transmit inputs are ignored.
@@ -86,6 +87,7 @@ module pk_seq_strobe #(
       assign seq_tx_missing_evt = 1'b0;
       assign seq_tx_wdog_evt    = 1'b0;
       assign seq_tx_wdog_active = 1'b0;
+      assign seq_tx_wdog_next   = 1'b0;
     end
   endgenerate
 

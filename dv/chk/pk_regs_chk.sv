@@ -1,117 +1,65 @@
 // APB4 protocol, error response and request checks for the register block.
-module pk_regs_chk (
-    clk,
-    rst_n,
-    psel,
-    penable,
-    pwrite,
-    paddr,
-    pwdata,
-    pstrb,
-    prdata,
-    pready,
-    pslverr,
-    regs_restart,
-    regs_ctrl,
-    regs_commit_req,
-    regs_capture_req,
-    regs_rollback_req,
-    regs_rmax_wr,
-    regs_rmax,
-    regs_shadow,
-    regs_cursor,
-    regs_ffe_mask,
-    regs_dfe_mask,
-    regs_tail_cfg,
-    regs_agc_target,
-    regs_agc_gear,
-    regs_agc_gain_wr,
-    regs_agc_gain,
-    regs_blw_cfg,
-    regs_mse_shift,
-    regs_thr_blind,
-    regs_thr_handover,
-    regs_thr_lock_on,
-    regs_thr_lock_off,
-    regs_thr_rollback,
-    regs_thr_snap,
-    regs_snap_count,
-    regs_rollback_limit,
-    regs_agc_len,
-    regs_train_cfg,
-    regs_budget,
-    mon_commit_pend,
-    mon_capture_pend,
-    mon_rmax_pend,
-    mon_capture_done,
-    mon_snap_valid,
-    alarm,
-    event_bits,
-    cause_bits,
-    mask_bits,
-    cnt_value
+`include "pk_consts.vh"
+
+module pk_regs_chk #(
+    parameter integer EC_ENABLE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [PK_APB_AW-1:0] paddr,
+    input logic [PK_REG_W-1:0] pwdata,
+    input logic [PK_APB_STRB_W-1:0] pstrb,
+    input logic [PK_REG_W-1:0] prdata,
+    input logic pready,
+    input logic pslverr,
+    input logic regs_restart,
+    input logic [PK_REG_W-1:0] regs_ctrl,
+    input logic regs_commit_req,
+    input logic regs_capture_req,
+    input logic regs_rollback_req,
+    input logic regs_rmax_wr,
+    input logic [PK_RMAX_W-1:0] regs_rmax,
+    input logic [PK_BANK_W-1:0] regs_shadow,
+    input logic [PK_CURSOR_W-1:0] regs_cursor,
+    input logic [PK_FFE_TAPS-1:0] regs_ffe_mask,
+    input logic [PK_DFE_TAPS-1:0] regs_dfe_mask,
+    input logic [PK_REG_W-1:0] regs_tail_cfg,
+    input logic [PK_AGC_TARGET_W-1:0] regs_agc_target,
+    input logic [PK_REG_W-1:0] regs_agc_gear,
+    input logic regs_agc_gain_wr,
+    input logic [PK_AGC_GW-1:0] regs_agc_gain,
+    input logic [PK_REG_W-1:0] regs_blw_cfg,
+    input logic [PK_MSE_SHIFT_W-1:0] regs_mse_shift,
+    input logic [PK_MSE_W-1:0] regs_thr_blind,
+    input logic [PK_MSE_W-1:0] regs_thr_handover,
+    input logic [PK_MSE_W-1:0] regs_thr_lock_on,
+    input logic [PK_MSE_W-1:0] regs_thr_lock_off,
+    input logic [PK_MSE_W-1:0] regs_thr_rollback,
+    input logic [PK_MSE_W-1:0] regs_thr_snap,
+    input logic [PK_SNAP_COUNT_W-1:0] regs_snap_count,
+    input logic [PK_ROLLBACK_LIMIT_W-1:0] regs_rollback_limit,
+    input logic [PK_AGC_LEN_W-1:0] regs_agc_len,
+    input logic [PK_REG_W-1:0] regs_train_cfg,
+    input logic [PK_BUDGETS*PK_BUDGET_W-1:0] regs_budget,
+    input logic mon_commit_pend,
+    input logic mon_capture_pend,
+    input logic mon_rmax_pend,
+    input logic mon_capture_done,
+    input logic mon_capture_take,
+    input logic mon_snap_valid,
+    input logic alarm,
+    input logic [PK_EVT_W-1:0] event_bits,
+    input logic [PK_ALM_W-1:0] cause_bits,
+    input logic [PK_ALM_W-1:0] mask_bits,
+    input logic [PK_CNT_NUM*PK_CNT_W-1:0] cnt_value
 );
 
-  `include "pk_defs.vh"
-  `include "pk_regmap.vh"
-
-  localparam integer DATA_W = 32;
-  localparam integer RMAX_W = 22;
-  localparam integer GAIN_W = PK_AGC_GW;
   localparam [PK_APB_AW-1:0] EC_FIRST = PK_REG_EC_COEF;
   localparam [PK_APB_AW-1:0] EC_LAST = PK_REG_EC_COEF + 12'(4 * 2 * PK_EC_TAPS - 4);
   localparam [PK_APB_AW-1:0] SHADOW_LAST = PK_REG_SHADOW + 12'(4 * PK_BANK_WORDS - 4);
-
-  input logic clk;
-  input logic rst_n;
-  input logic psel;
-  input logic penable;
-  input logic pwrite;
-  input logic [PK_APB_AW-1:0] paddr;
-  input logic [DATA_W-1:0] pwdata;
-  input logic [3:0] pstrb;
-  input logic [DATA_W-1:0] prdata;
-  input logic pready;
-  input logic pslverr;
-  input logic regs_restart;
-  input logic [DATA_W-1:0] regs_ctrl;
-  input logic regs_commit_req;
-  input logic regs_capture_req;
-  input logic regs_rollback_req;
-  input logic regs_rmax_wr;
-  input logic [RMAX_W-1:0] regs_rmax;
-  input logic [PK_BANK_W-1:0] regs_shadow;
-  input logic [4:0] regs_cursor;
-  input logic [PK_FFE_TAPS-1:0] regs_ffe_mask;
-  input logic [PK_DFE_TAPS-1:0] regs_dfe_mask;
-  input logic [DATA_W-1:0] regs_tail_cfg;
-  input logic [15:0] regs_agc_target;
-  input logic [DATA_W-1:0] regs_agc_gear;
-  input logic regs_agc_gain_wr;
-  input logic [GAIN_W-1:0] regs_agc_gain;
-  input logic [DATA_W-1:0] regs_blw_cfg;
-  input logic [3:0] regs_mse_shift;
-  input logic [PK_MSE_W-1:0] regs_thr_blind;
-  input logic [PK_MSE_W-1:0] regs_thr_handover;
-  input logic [PK_MSE_W-1:0] regs_thr_lock_on;
-  input logic [PK_MSE_W-1:0] regs_thr_lock_off;
-  input logic [PK_MSE_W-1:0] regs_thr_rollback;
-  input logic [PK_MSE_W-1:0] regs_thr_snap;
-  input logic [15:0] regs_snap_count;
-  input logic [7:0] regs_rollback_limit;
-  input logic [19:0] regs_agc_len;
-  input logic [DATA_W-1:0] regs_train_cfg;
-  input logic [5*24-1:0] regs_budget;
-  input logic mon_commit_pend;
-  input logic mon_capture_pend;
-  input logic mon_rmax_pend;
-  input logic mon_capture_done;
-  input logic mon_snap_valid;
-  input logic alarm;
-  input logic [PK_EVT_W-1:0] event_bits;
-  input logic [PK_ALM_W-1:0] cause_bits;
-  input logic [PK_ALM_W-1:0] mask_bits;
-  input logic [PK_CNT_NUM*PK_CNT_W-1:0] cnt_value;
 
   // ACCESS CLASSES
   logic access;
@@ -122,15 +70,15 @@ module pk_regs_chk (
   logic at_read_only;
   logic at_ec;
   logic busy_any;
-  logic [PK_APB_AW+DATA_W+4:0] bus_request;
+  logic [PK_APB_AW+PK_REG_W+4:0] bus_request;
   logic [2:0] requests;
-  logic [DATA_W*8-1:0] cfg_wide;
+  logic [PK_REG_W*8-1:0] cfg_wide;
   logic [PK_MSE_W*6+24*5+16+8+20+4+5+PK_ALM_W-1:0] cfg_narrow;
 
   // PREVIOUS CYCLE
   logic setup_q;
-  logic [PK_APB_AW+DATA_W+4:0] bus_request_q;
-  logic [DATA_W*8-1:0] cfg_wide_q;
+  logic [PK_APB_AW+PK_REG_W+4:0] bus_request_q;
+  logic [PK_REG_W*8-1:0] cfg_wide_q;
   logic [PK_MSE_W*6+24*5+16+8+20+4+5+PK_ALM_W-1:0] cfg_narrow_q;
   logic [PK_BANK_W-1:0] shadow_q;
   logic [PK_EVT_W-1:0] event_bits_q;
@@ -248,7 +196,7 @@ module pk_regs_chk (
   else $error("write to a read-only register accepted");
 
   a_err_ec_window :
-  assert property (@(posedge clk) disable iff (!rst_n) access && at_ec |-> pslverr)
+  assert property (@(posedge clk) disable iff (!rst_n) access && at_ec && (EC_ENABLE == 0) |-> pslverr)
   else $error("access to the unbuilt echo window accepted");
 
   a_err_shadow_write :
@@ -316,13 +264,13 @@ module pk_regs_chk (
 
   a_req_rmax :
   assert property (@(posedge clk) disable iff (!rst_n) regs_rmax_wr |->
-                   accepted_write && (addr == PK_REG_RMAX) && (regs_rmax == pwdata[RMAX_W-1:0]))
+                   accepted_write && (addr == PK_REG_RMAX) && (regs_rmax == pwdata[PK_RMAX_W-1:0]))
   else $error("rmax pulse without an accepted RMAX write");
 
   a_req_gain :
   assert property (@(posedge clk) disable iff (!rst_n) regs_agc_gain_wr |->
                    accepted_write && (addr == PK_REG_AGC_GAIN) &&
-                   (regs_agc_gain == pwdata[GAIN_W-1:0]))
+                   (regs_agc_gain == pwdata[PK_AGC_GW-1:0]))
   else $error("gain pulse without an accepted AGC_GAIN write");
 
   a_req_commands :
@@ -348,12 +296,12 @@ module pk_regs_chk (
 
   a_shadow_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !(accepted_write && at_shadow) &&
-                   !mon_capture_done |=> regs_shadow == shadow_q)
+                   !mon_capture_take |=> regs_shadow == shadow_q)
   else $error("S changed without an accepted write or a capture");
 
   a_shadow_copy_only :
   assert property (@(posedge clk) disable iff (!rst_n) accepted_write && at_shadow |->
-                   !mon_capture_done)
+                   !mon_capture_take)
   else $error("write to S accepted in a capture cycle");
 
   a_event_clear :
@@ -387,7 +335,9 @@ module pk_regs_chk (
 
 endmodule
 
-bind pk_regs pk_regs_chk u_pk_regs_chk (
+bind pk_regs pk_regs_chk #(
+    .EC_ENABLE(EC_ENABLE)
+) u_pk_regs_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .psel               (psel),
@@ -432,6 +382,7 @@ bind pk_regs pk_regs_chk u_pk_regs_chk (
     .mon_capture_pend   (mon_capture_pend),
     .mon_rmax_pend      (mon_rmax_pend),
     .mon_capture_done   (mon_capture_done),
+    .mon_capture_take   (mon_capture_take),
     .mon_snap_valid     (mon_snap_valid),
     .alarm              (alarm),
     .event_bits         (regs_event_q),

@@ -1,7 +1,7 @@
 # Unit test of the register block, and the check of the C register header against the RTL map.
 
 REGS_BUILD := $(BUILD)/regs
-REGS_CONFIGS ?= 0_0_1 0_0_0
+REGS_CONFIGS ?= 0_0_1 0_0_0 1_0_1
 REGS_SEED ?= 1
 REGS_CC ?= gcc
 

@@ -6,6 +6,8 @@
 
 localparam integer PK_APB_AW = 12;
 localparam integer PK_REG_W = 32;  // APB data and whole-register width
+localparam integer PK_APB_STRB_W = 4;
+localparam integer PK_APB_PROT_W = 3;
 
 // CONTROL AND STATUS
 localparam [11:0] PK_REG_BUILD = 12'h000;

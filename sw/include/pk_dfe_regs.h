@@ -3,6 +3,23 @@
 
 /* APB address width, byte addressed, bits [1:0] ignored */
 #define PK_APB_AW 12u
+#define PK_REG_W 32u
+#define PK_APB_STRB_W 4u
+#define PK_APB_PROT_W 3u
+
+/* Field widths */
+#define PK_CTRL_W 8u
+#define PK_CURSOR_W 5u
+#define PK_RMAX_W 22u
+#define PK_AGC_TARGET_W 16u
+#define PK_MSE_SHIFT_W 4u
+#define PK_SNAP_COUNT_W 16u
+#define PK_ROLLBACK_LIMIT_W 8u
+#define PK_AGC_LEN_W 20u
+#define PK_BUDGET_W 24u
+#define PK_BUDGETS 5u
+#define PK_EC_IDX_W 8u
+#define PK_EC_WORDS 192u
 
 /* CONTROL AND STATUS */
 #define PK_REG_BUILD 0x000u
@@ -242,6 +259,15 @@
 #define PK_TAIL_CFG_SAT_LIMIT_SHIFT 24u
 #define PK_TAIL_CFG_SAT_LIMIT_MASK 0xFF000000u
 #define PK_TAIL_CFG_MASK 0xFF070FFFu
+#define PK_TAIL_N1_LSB 0u
+#define PK_TAIL_N2_LSB 4u
+#define PK_TAIL_NB_LSB 8u
+#define PK_TAIL_N_W 4u
+#define PK_TAIL_T1_EN 16u
+#define PK_TAIL_T2_EN 17u
+#define PK_TAIL_TB_EN 18u
+#define PK_TAIL_SAT_LIMIT_LSB 24u
+#define PK_TAIL_SAT_LIMIT_W 8u
 
 /* RMAX, U22F22 */
 #define PK_RMAX_MASK 0x003FFFFFu
@@ -259,6 +285,11 @@
 #define PK_AGC_GEAR_LEN0_MASK 0xFFFF0000u
 #define PK_AGC_GEAR_RESET 0x004001C8u
 #define PK_AGC_GEAR_MASK 0xFFFF03FFu
+#define PK_AGC_GEAR_SH0_LSB 0u
+#define PK_AGC_GEAR_SH1_LSB 5u
+#define PK_AGC_GEAR_SH_W 5u
+#define PK_AGC_GEAR_LEN0_LSB 16u
+#define PK_AGC_GEAR_LEN0_W 16u
 #define PK_AGC_GAIN_MASK 0x0000FFFFu
 #define PK_AGC_GAIN_RESET 0x00000100u
 
@@ -270,6 +301,10 @@
 #define PK_BLW_CFG_RESET 0x00000C0Au
 #define PK_BLW_CFG_MASK 0x00001F1Fu
 #define PK_BLW_EST_MASK 0x00FFFFFFu
+#define PK_BLW_MU_LSB 0u
+#define PK_BLW_MU_W 5u
+#define PK_BLW_LEAK_LSB 8u
+#define PK_BLW_LEAK_W 5u
 
 /* MSE_CFG */
 #define PK_MSE_CFG_SHIFT_SHIFT 0u
@@ -301,6 +336,10 @@
 #define PK_TRAIN_CFG_VERIFY_MASK 0x00FF0000u
 #define PK_TRAIN_CFG_RESET 0x00400400u
 #define PK_TRAIN_CFG_MASK 0x00FFFFFFu
+#define PK_TRAIN_MIN_LSB 0u
+#define PK_TRAIN_MIN_W 16u
+#define PK_TRAIN_VERIFY_LSB 16u
+#define PK_TRAIN_VERIFY_W 8u
 
 /* BUDGETS, ticks of 32 cycles, zero disables */
 #define PK_BUDGET_MASK 0x00FFFFFFu
@@ -310,7 +349,32 @@
 #define PK_BUDGET_TRAIN_RESET 0x00040000u
 #define PK_BUDGET_DATA_RESET 0x00010000u
 
+/* ADAPT_CFG, group enables and start counts in units of 64 decisions in TRAIN */
+#define PK_ADAPT_FFE 0u
+#define PK_ADAPT_DFE 1u
+#define PK_ADAPT_GAIN 2u
+#define PK_ADAPT_POLE 3u
+#define PK_ADAPT_BLIND 4u
+#define PK_ADAPT_TRACK 5u
+#define PK_ADAPT_GAIN_START_LSB 8u
+#define PK_ADAPT_POLE_START_LSB 16u
+#define PK_ADAPT_START_W 8u
+#define PK_ADAPT_CFG_FFE_MASK 0x00000001u
+#define PK_ADAPT_CFG_DFE_MASK 0x00000002u
+#define PK_ADAPT_CFG_GAIN_MASK 0x00000004u
+#define PK_ADAPT_CFG_POLE_MASK 0x00000008u
+#define PK_ADAPT_CFG_BLIND_MASK 0x00000010u
+#define PK_ADAPT_CFG_TRACK_MASK 0x00000020u
+#define PK_ADAPT_CFG_GAIN_START_MASK 0x0000FF00u
+#define PK_ADAPT_CFG_POLE_START_MASK 0x00FF0000u
+#define PK_ADAPT_CFG_MASK 0x00FFFF3Fu
+
 /* ADAPTATION GEARS AND FREEZE */
+#define PK_GEARS 4u
+#define PK_GEAR_SH_W 5u
+#define PK_GEAR_LENS 3u
+#define PK_GEAR_LEN_W 10u
+#define PK_GEAR_LEN_UNIT 64u
 #define PK_GEAR_STEP_SHIFT(gear) (5u * (gear))
 #define PK_GEAR_STEP_MASK 0x0000001Fu
 #define PK_GEAR_MASK 0x000FFFFFu
@@ -322,6 +386,10 @@
 #define PK_FREEZE_HOLD_SHIFT 16u
 #define PK_FREEZE_HOLD_MASK 0x0FFF0000u
 #define PK_FREEZE_MASK 0x0FFF0FFFu
+#define PK_FREEZE_THR_LSB 0u
+#define PK_FREEZE_THR_W 12u
+#define PK_FREEZE_HOLD_LSB 16u
+#define PK_FREEZE_HOLD_W 12u
 
 /* MEASUREMENTS */
 #define PK_MSE_MASK 0x00FFFFFFu

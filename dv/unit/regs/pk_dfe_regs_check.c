@@ -21,3 +21,16 @@ typedef char pk_check_gear_fields[((PK_AGC_GEAR_SH0_MASK | PK_AGC_GEAR_SH1_MASK 
 typedef char pk_check_blw_fields[((PK_BLW_CFG_MU_MASK | PK_BLW_CFG_LEAK_MASK) == PK_BLW_CFG_MASK) ? 1 : -1];
 typedef char pk_check_freeze_fields[((PK_FREEZE_THR_MASK | PK_FREEZE_HOLD_MASK) == PK_FREEZE_MASK) ? 1 : -1];
 typedef char pk_check_train_fields[((PK_TRAIN_CFG_MIN_MASK | PK_TRAIN_CFG_VERIFY_MASK) == PK_TRAIN_CFG_MASK) ? 1 : -1];
+typedef char pk_check_adapt_fields[((PK_ADAPT_CFG_FFE_MASK | PK_ADAPT_CFG_DFE_MASK | PK_ADAPT_CFG_GAIN_MASK |
+                                     PK_ADAPT_CFG_POLE_MASK | PK_ADAPT_CFG_BLIND_MASK | PK_ADAPT_CFG_TRACK_MASK |
+                                     PK_ADAPT_CFG_GAIN_START_MASK | PK_ADAPT_CFG_POLE_START_MASK) ==
+                                    PK_ADAPT_CFG_MASK) ? 1 : -1];
+typedef char pk_check_adapt_pole_bit[(PK_ADAPT_CFG_POLE_MASK == (1u << PK_ADAPT_POLE)) ? 1 : -1];
+typedef char pk_check_adapt_start[(PK_ADAPT_CFG_POLE_START_MASK ==
+                                   (((1u << PK_ADAPT_START_W) - 1u) << PK_ADAPT_POLE_START_LSB)) ? 1 : -1];
+typedef char pk_check_gear_width[(PK_GEAR_MASK == ((1u << (PK_GEARS * PK_GEAR_SH_W)) - 1u)) ? 1 : -1];
+typedef char pk_check_gear_len_width[(PK_GEAR_LEN_MASK == ((1u << (PK_GEAR_LENS * PK_GEAR_LEN_W)) - 1u)) ? 1 : -1];
+typedef char pk_check_freeze_hold[(PK_FREEZE_HOLD_MASK ==
+                                   (((1u << PK_FREEZE_HOLD_W) - 1u) << PK_FREEZE_HOLD_LSB)) ? 1 : -1];
+typedef char pk_check_tail_limit[(PK_TAIL_CFG_SAT_LIMIT_MASK ==
+                                  (((1u << PK_TAIL_SAT_LIMIT_W) - 1u) << PK_TAIL_SAT_LIMIT_LSB)) ? 1 : -1];

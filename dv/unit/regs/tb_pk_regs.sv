@@ -26,6 +26,8 @@ module tb_pk_regs;
   localparam int K_W1C = 4;
   localparam int K_CNT = 5;
   localparam int K_SHADOW = 6;
+  localparam int K_EC = 7;
+  localparam integer EC_WORDS = 192;
 
   // Offsets used by name
   localparam logic [11:0] A_BUILD = 12'h000;
@@ -57,6 +59,12 @@ module tb_pk_regs;
   localparam logic [11:0] A_AGC_LEN = 12'h068;
   localparam logic [11:0] A_TRAIN_CFG = 12'h06C;
   localparam logic [11:0] A_BUDGET = 12'h070;
+  localparam logic [11:0] A_ADAPT_CFG = 12'h0A0;
+  localparam logic [11:0] A_GEAR_FFE = 12'h0A4;
+  localparam logic [11:0] A_GEAR_LEN = 12'h0B4;
+  localparam logic [11:0] A_FREEZE = 12'h0B8;
+  localparam logic [11:0] A_EC_CFG = 12'h0BC;
+  localparam logic [11:0] A_TR_CFG = 12'h0C0;
   localparam logic [11:0] A_TR_STATUS = 12'h0C4;
   localparam logic [11:0] A_MSE = 12'h100;
   localparam logic [11:0] A_SNR = 12'h104;
@@ -101,6 +109,7 @@ module tb_pk_regs;
   wire pready;
   wire pslverr;
   wire regs_restart;
+  wire regs_restart_next;
   wire [31:0] regs_ctrl;
   wire regs_commit_req;
   wire regs_capture_req;
@@ -129,8 +138,23 @@ module tb_pk_regs;
   wire [19:0] regs_agc_len;
   wire [31:0] regs_train_cfg;
   wire [119:0] regs_budget;
+  wire [31:0] regs_adapt_cfg;
+  wire [31:0] regs_gear_ffe;
+  wire [31:0] regs_gear_dfe;
+  wire [31:0] regs_gear_gain;
+  wire [31:0] regs_gear_pole;
+  wire [31:0] regs_gear_len;
+  wire [31:0] regs_freeze;
+  wire [31:0] regs_ec_cfg;
+  wire [31:0] regs_tr_cfg;
+  wire regs_ec_rd;
+  wire regs_ec_wr;
+  wire [7:0] regs_ec_idx;
+  wire [15:0] regs_ec_wdata;
+  logic [15:0] ec_rdata;
+  logic [31:0] tr_status;
+  logic mon_capture_take;
   logic [BANK_W-1:0] mon_bank_a;
-  logic [21:0] mon_rmax;
   logic mon_commit_pend;
   logic mon_capture_pend;
   logic mon_rollback_pend;
@@ -173,6 +197,7 @@ module tb_pk_regs;
       .pready             (pready),
       .pslverr            (pslverr),
       .regs_restart       (regs_restart),
+      .regs_restart_next  (regs_restart_next),
       .regs_ctrl          (regs_ctrl),
       .regs_commit_req    (regs_commit_req),
       .regs_capture_req   (regs_capture_req),
@@ -201,8 +226,22 @@ module tb_pk_regs;
       .regs_agc_len       (regs_agc_len),
       .regs_train_cfg     (regs_train_cfg),
       .regs_budget        (regs_budget),
-      .mon_bank_a         (mon_bank_a),
-      .mon_rmax           (mon_rmax),
+      .regs_adapt_cfg     (regs_adapt_cfg),
+      .regs_gear_ffe      (regs_gear_ffe),
+      .regs_gear_dfe      (regs_gear_dfe),
+      .regs_gear_gain     (regs_gear_gain),
+      .regs_gear_pole     (regs_gear_pole),
+      .regs_gear_len      (regs_gear_len),
+      .regs_freeze        (regs_freeze),
+      .regs_ec_cfg        (regs_ec_cfg),
+      .regs_tr_cfg        (regs_tr_cfg),
+      .regs_ec_rd         (regs_ec_rd),
+      .regs_ec_wr         (regs_ec_wr),
+      .regs_ec_idx        (regs_ec_idx),
+      .regs_ec_wdata      (regs_ec_wdata),
+      .ec_rdata           (ec_rdata),
+      .mon_capture_take   (mon_capture_take),
+      .mon_capture_bank   (mon_bank_a),
       .mon_commit_pend    (mon_commit_pend),
       .mon_capture_pend   (mon_capture_pend),
       .mon_rollback_pend  (mon_rollback_pend),
@@ -222,6 +261,7 @@ module tb_pk_regs;
       .seq_armed          (seq_armed),
       .lc_agc_gain        (lc_agc_gain),
       .lc_blw_est         (lc_blw_est),
+      .tr_status          (tr_status),
       .evt_adc_spacing    (evt[E_ADC_SPACING]),
       .evt_adc_missing    (evt[E_ADC_MISSING]),
       .evt_tx_spacing     (evt[E_TX_SPACING]),
@@ -254,9 +294,8 @@ module tb_pk_regs;
   logic m_alarm;
   logic [15:0] m_cnt[NCNT];
   logic [23:0] m_shadow[WORDS];
-  logic m_prev_commit;
-  logic m_prev_capture;
-  logic m_prev_rmax;
+  logic [15:0] m_ec[EC_WORDS];
+  logic [15:0] ec_mem[EC_WORDS];  // stand-in echo canceller
 
   // Expected values of the current cycle
   logic e_err;
@@ -266,6 +305,9 @@ module tb_pk_regs;
   logic e_rollback;
   logic e_rmax_wr;
   logic e_gain_wr;
+  logic e_restart_next;
+  logic e_ec_rd;
+  logic e_ec_wr;
 
   // Observed values of the last checked cycle
   logic [31:0] obs_prdata;
@@ -287,7 +329,6 @@ module tb_pk_regs;
 
   // Stand-in monitor and stimulus controls
   bit mon_auto;
-  bit capture_pend_drops_early;
   int commit_wait;
   int capture_wait;
   int rmax_wait;
@@ -384,7 +425,7 @@ module tb_pk_regs;
     tbl(12'h078, K_RW, 32'h00FF_FFFF, 32'h0000_4000);
     tbl(12'h07C, K_RW, 32'h00FF_FFFF, 32'h0004_0000);
     tbl(12'h080, K_RW, 32'h00FF_FFFF, 32'h0001_0000);
-    tbl(12'h0A0, K_RW, 32'hFFFF_FFFF, 0);
+    tbl(12'h0A0, K_RW, 32'h00FF_FF3F, 0);
     tbl(12'h0A4, K_RW, 32'h000F_FFFF, 0);
     tbl(12'h0A8, K_RW, 32'h000F_FFFF, 0);
     tbl(12'h0AC, K_RW, 32'h000F_FFFF, 0);
@@ -399,6 +440,7 @@ module tb_pk_regs;
     tbl(12'h108, K_RO, 0, 32'h003F_FFFF);
     for (int i = 0; i < NCNT; i++) tbl(A_CNT + 12'(4 * i), K_CNT, 0, 0);
     for (int i = 0; i < WORDS; i++) tbl(A_SHADOW + 12'(4 * i), K_SHADOW, 0, 0);
+    if (EC_ENABLE != 0) for (int i = 0; i < EC_WORDS; i++) tbl(A_EC + 12'(4 * i), K_EC, 0, 0);
   endtask
 
   // MODEL
@@ -418,9 +460,7 @@ module tb_pk_regs;
     m_alarm = 1'b0;
     for (int i = 0; i < NCNT; i++) m_cnt[i] = '0;
     for (int i = 0; i < WORDS; i++) m_shadow[i] = '0;
-    m_prev_commit = 1'b0;
-    m_prev_capture = 1'b0;
-    m_prev_rmax = 1'b0;
+    for (int i = 0; i < EC_WORDS; i++) m_ec[i] = '0;
   endtask
 
   function automatic bit m_error(input bit wr, input logic [11:0] a, input logic [31:0] d,
@@ -432,11 +472,11 @@ module tb_pk_regs;
     logic [11:0] aligned;
     aligned = {a[11:2], 2'b00};
     kind = m_kind[widx(a)];
-    commit_busy = mon_commit_pend || m_prev_commit;
-    capture_busy = mon_capture_pend || m_prev_capture;
-    rmax_busy = mon_rmax_pend || m_prev_rmax;
+    commit_busy = mon_commit_pend;
+    capture_busy = mon_capture_pend;
+    rmax_busy = mon_rmax_pend;
     if (kind == K_NONE) return 1'b1;
-    if ((kind == K_SHADOW) && (capture_busy || mon_capture_done)) return 1'b1;
+    if ((kind == K_SHADOW) && capture_busy) return 1'b1;
     if (!wr) return 1'b0;
     if (s != 4'hF) return 1'b1;
     if (kind == K_RO) return 1'b1;
@@ -485,6 +525,7 @@ module tb_pk_regs;
       K_W1C: return (w == widx(A_EVENT)) ? {26'd0, m_event} : {24'd0, m_cause};
       K_CNT: return {16'd0, m_cnt[w-widx(A_CNT)]};
       K_SHADOW: return {{8{m_shadow[w-widx(A_SHADOW)][23]}}, m_shadow[w-widx(A_SHADOW)]};
+      K_EC: return {16'd0, m_ec[w-widx(A_EC)]};
       K_RO: begin
         case (aligned)
           A_BUILD: return build_word();
@@ -493,6 +534,7 @@ module tb_pk_regs;
           A_MSE: return {8'd0, seq_mse};
           A_SNR: return {16'd0, seq_snr};
           A_GOOD_MSE: return {8'd0, mon_good_mse};
+          A_TR_STATUS: return tr_status;
           default: return '0;
         endcase
       end
@@ -558,6 +600,10 @@ module tb_pk_regs;
     e_rollback = wr_ok && ({paddr[11:2], 2'b00} == A_CMD) && (pwdata == 32'd4);
     e_rmax_wr = wr_ok && ({paddr[11:2], 2'b00} == A_RMAX);
     e_gain_wr = wr_ok && ({paddr[11:2], 2'b00} == A_AGC_GAIN);
+    e_restart_next = (wr_ok && ({paddr[11:2], 2'b00} == A_CTRL)) ? pwdata[0] :
+        m_val[widx(A_CTRL)][0];
+    e_ec_rd = psel && !penable && !pwrite && rst_n && (m_kind[widx(paddr)] == K_EC);
+    e_ec_wr = wr_ok && (m_kind[widx(paddr)] == K_EC);
   endtask
 
   // State update at the clock edge, from the inputs of the cycle that ends
@@ -584,7 +630,8 @@ module tb_pk_regs;
     if (wr_ok && (m_kind[w] == K_SHADOW) && word_kept(w - widx(A_SHADOW))) begin
       m_shadow[w-widx(A_SHADOW)] = pwdata[23:0];
     end
-    if (mon_capture_done) begin
+    if (wr_ok && (m_kind[w] == K_EC)) m_ec[w-widx(A_EC)] = pwdata[15:0];
+    if (mon_capture_take) begin
       for (int i = 0; i < WORDS; i++) begin
         m_shadow[i] = word_kept(i) ? mon_bank_a[i*WORD_W+:WORD_W] : '0;
       end
@@ -592,9 +639,6 @@ module tb_pk_regs;
     m_event = (m_event & ~ev_clr) | event_set();
     m_cause = (m_cause & ~ca_clr) | cause_set();
     m_alarm = alarm_next;
-    m_prev_commit = e_commit;
-    m_prev_capture = e_capture;
-    m_prev_rmax = e_rmax_wr;
   endtask
 
   function automatic logic [BANK_W-1:0] shadow_flat();
@@ -626,8 +670,22 @@ module tb_pk_regs;
     cmp("regs_rmax_wr", regs_rmax_wr, e_rmax_wr);
     cmp("regs_rmax", regs_rmax, e_rmax_wr ? pwdata[21:0] : m_val[widx(A_RMAX)][21:0]);
     cmp("regs_agc_gain_wr", regs_agc_gain_wr, e_gain_wr);
-    cmp("regs_agc_gain", regs_agc_gain, e_gain_wr ? pwdata[15:0] : m_val[widx(A_AGC_GAIN)][15:0]);
+    if (e_gain_wr) cmp("regs_agc_gain", regs_agc_gain, pwdata[15:0]);
     cmp("regs_restart", regs_restart, m_val[widx(A_CTRL)][0]);
+    cmp("regs_restart_next", regs_restart_next, e_restart_next);
+    cmp("regs_adapt_cfg", regs_adapt_cfg, m_val[widx(A_ADAPT_CFG)]);
+    cmp("regs_gear_ffe", regs_gear_ffe, m_val[widx(A_GEAR_FFE)]);
+    cmp("regs_gear_dfe", regs_gear_dfe, m_val[widx(A_GEAR_FFE)+1]);
+    cmp("regs_gear_gain", regs_gear_gain, m_val[widx(A_GEAR_FFE)+2]);
+    cmp("regs_gear_pole", regs_gear_pole, m_val[widx(A_GEAR_FFE)+3]);
+    cmp("regs_gear_len", regs_gear_len, m_val[widx(A_GEAR_LEN)]);
+    cmp("regs_freeze", regs_freeze, m_val[widx(A_FREEZE)]);
+    cmp("regs_ec_cfg", regs_ec_cfg, m_val[widx(A_EC_CFG)]);
+    cmp("regs_tr_cfg", regs_tr_cfg, m_val[widx(A_TR_CFG)]);
+    cmp("regs_ec_rd", regs_ec_rd, e_ec_rd);
+    cmp("regs_ec_wr", regs_ec_wr, e_ec_wr);
+    if (e_ec_rd || e_ec_wr) cmp("regs_ec_idx", regs_ec_idx, paddr[9:2]);
+    if (e_ec_wr) cmp("regs_ec_wdata", regs_ec_wdata, pwdata[15:0]);
     cmp("regs_ctrl", regs_ctrl, m_val[widx(A_CTRL)]);
     cmp("regs_cursor", regs_cursor, m_val[widx(A_CURSOR)][4:0]);
     cmp("regs_ffe_mask", regs_ffe_mask, m_val[widx(A_FFE_MASK)]);
@@ -665,6 +723,7 @@ module tb_pk_regs;
     mon_commit_done = 1'b0;
     mon_commit_refused = 1'b0;
     mon_capture_done = 1'b0;
+    mon_capture_take = 1'b0;
     mon_rollback_done = 1'b0;
     mon_rmax_done = 1'b0;
   endtask
@@ -678,6 +737,7 @@ module tb_pk_regs;
     mon_commit_done = 1'b0;
     mon_commit_refused = 1'b0;
     mon_capture_done = 1'b0;
+    mon_capture_take = 1'b0;
     mon_rmax_done = 1'b0;
     mon_rollback_done = 1'b0;
 
@@ -692,15 +752,16 @@ module tb_pk_regs;
       end
     end
 
+    // S takes A at the boundary edge, the cycle before the result pulse.
     if (e_capture) begin
       mon_capture_pend = 1'b1;
-      capture_wait = wait_cycles(12);
+      capture_wait = 1 + wait_cycles(12);
     end else if (mon_capture_pend) begin
       capture_wait--;
+      if (capture_wait == 1) mon_capture_take = 1'b1;
       if (capture_wait == 0) begin
         mon_capture_done = 1'b1;
         seen_capture_done++;
-        if (capture_pend_drops_early) mon_capture_pend = 1'b0;
       end
     end
 
@@ -711,7 +772,6 @@ module tb_pk_regs;
       rmax_wait--;
       if (rmax_wait == 0) begin
         mon_rmax_done = 1'b1;
-        mon_rmax = pwdata[21:0];
       end
     end
 
@@ -756,8 +816,21 @@ module tb_pk_regs;
       if ($urandom % 4 == 0) lc_blw_est = 24'($urandom);
       if ($urandom % 8 == 0) mon_good_mse = 24'($urandom);
       if ($urandom % 200 == 0) mon_bank_a = random_bank();
+      if ($urandom % 8 == 0) tr_status = $urandom;
     end
   endtask
+
+  // STAND-IN ECHO CANCELLER
+  // The word read in the setup phase is on ec_rdata in the access phase.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < EC_WORDS; i++) ec_mem[i] <= '0;
+      ec_rdata <= '0;
+    end else begin
+      if (regs_ec_wr && (regs_ec_idx < EC_WORDS)) ec_mem[regs_ec_idx] <= regs_ec_wdata;
+      ec_rdata <= (regs_ec_rd && (regs_ec_idx < EC_WORDS)) ? ec_mem[regs_ec_idx] : 16'hDEAD;
+    end
+  end
 
   // CLOCK STEP
   // Inputs change one time unit after the edge, outputs are compared just before the next one.
@@ -890,11 +963,22 @@ module tb_pk_regs;
     wr(A_THR_SNAP + 12'd2, 32'h0000_1234, 1'b0);
     rd(A_THR_SNAP + 12'd1, 32'h0000_1234);
     wr(A_THR_SNAP, 32'h0000_2000, 1'b0);
-    rd(A_EC, 32'd0, 1'b1);
-    rd(A_EC + 12'h2FC, 32'd0, 1'b1);
-    old_value = m_val[widx(A_CTRL)];
-    wr(A_EC + 12'h004, 32'hFFFF_FFFF, 1'b1);
-    rd(A_CTRL, old_value);
+    if (EC_ENABLE == 0) begin
+      rd(A_EC, 32'd0, 1'b1);
+      rd(A_EC + 12'h2FC, 32'd0, 1'b1);
+      old_value = m_val[widx(A_CTRL)];
+      wr(A_EC + 12'h004, 32'hFFFF_FFFF, 1'b1);
+      rd(A_CTRL, old_value);
+    end else begin
+      // Both ends of the window, and only the low half-word is kept
+      wr(A_EC, 32'hFFFF_8001, 1'b0);
+      wr(A_EC + 12'h2FC, 32'h0000_7FFE, 1'b0);
+      rd(A_EC, 32'h0000_8001);
+      rd(A_EC + 12'h2FC, 32'h0000_7FFE);
+      rd(A_EC + 12'h300, 32'd0, 1'b1);
+      wr(A_EC + 12'h004, 32'h0000_1234, 1'b1, 4'h3);
+      rd(A_EC + 12'h004, 32'd0);
+    end
     end_test();
   endtask
 
@@ -1135,12 +1219,13 @@ module tb_pk_regs;
     tick();
     if (!obs_pslverr) fail($sformatf("access to %03h right after a request accepted", a2));
     idle(2);
+    wait_mon_idle();
     $asserton(0, tb_pk_regs.u_dut.u_pk_regs_chk);
   endtask
 
   task automatic test_previous_cycle();
     begin_test("request of the previous cycle");
-    mon_auto = 1'b0;
+    mon_auto = 1'b1;
     mon_clear();
     mon_snap_valid = 1'b1;
     consecutive(A_CMD, 32'd1, 1'b1, A_CMD, 32'd1);
@@ -1153,6 +1238,10 @@ module tb_pk_regs;
     consecutive(A_CMD, 32'd2, 1'b1, A_SHADOW + 12'd4, 32'd1);
     consecutive(A_RMAX, 32'h0030_0000, 1'b1, A_RMAX, 32'h0030_0000);
     consecutive(A_RMAX, 32'h0030_0000, 1'b1, A_CMD, 32'd1);
+    wait_mon_idle();
+    mon_auto = 1'b0;
+    mon_clear();
+    idle(2);
     end_test();
   endtask
 
@@ -1267,13 +1356,14 @@ module tb_pk_regs;
       paddr = A_SHADOW + 12'd12;
       pwdata = 32'h0000_0777;
       pstrb = r[1] ? 4'hF : 4'h0;
+      // S takes A at the edge that ends this cycle, and the flag stays up through the result cycle.
+      mon_capture_take = 1'b1;
       tick();
+      mon_capture_take = 1'b0;
       penable = 1'b1;
       mon_capture_done = 1'b1;
-      // The pending flag may already be low in the copy cycle, and S stays locked.
-      if (r[0]) mon_capture_pend = 1'b0;
       tick();
-      if (!obs_pslverr) fail("access to S accepted in the copy cycle");
+      if (!obs_pslverr) fail("access to S accepted in the result cycle");
       mon_capture_done = 1'b0;
       mon_capture_pend = 1'b0;
       idle(2);
@@ -1547,7 +1637,6 @@ module tb_pk_regs;
     rd(A_AGC_GAIN, 32'h0000_0123);
     wr(A_AGC_GAIN, 32'hDEAD_4567, 1'b0);
     if (!obs_gain_wr || (obs_gain !== 16'h4567)) fail("gain pulse or value wrong");
-    if (regs_agc_gain !== 16'h4567) fail("gain not held after the write");
     rd(A_AGC_GAIN, 32'h0000_0123);
     wr(A_AGC_GAIN, 32'h0000_0100, 1'b1, 4'h1);
     if (obs_gain_wr) fail("gain pulse on a refused write");
@@ -1606,7 +1695,6 @@ module tb_pk_regs;
       logic e;
       bit w;
       int pick;
-      capture_pend_drops_early = ($urandom % 2) == 0;
       pick = int'($urandom % 100);
       w = ($urandom % 2) == 0;
       d = $urandom;
@@ -1711,7 +1799,8 @@ module tb_pk_regs;
     pstrb = '0;
     pprot = '0;
     mon_bank_a = '0;
-    mon_rmax = 22'h3F_FC00;
+    mon_capture_take = 1'b0;
+    tr_status = '0;
     mon_snap_valid = 1'b0;
     mon_good_mse = 24'h3F_FFFF;
     seq_state = '0;
@@ -1724,7 +1813,6 @@ module tb_pk_regs;
     lc_blw_est = '0;
     evt = '0;
     mon_auto = 1'b0;
-    capture_pend_drops_early = 1'b0;
     evt_rate = 0;
     rand_inputs = 1'b0;
     commit_wait = 0;

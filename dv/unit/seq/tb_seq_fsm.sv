@@ -49,6 +49,12 @@ module tb_seq_fsm (
 
   // DUT SIGNALS
   logic rst_n;
+  // Restart and watchdogs are driven one cycle ahead, as the register block
+  // and the strobe supervisor announce them, and the sequencer sees them a
+  // cycle later.
+  logic restart_cmd;
+  logic adc_wdog_cmd;
+  logic tx_wdog_cmd;
   logic regs_restart;
   logic cfg_auto_restart;
   logic cfg_agc_track;
@@ -73,6 +79,7 @@ module tb_seq_fsm (
   logic [PK_MSE_W-1:0] mon_good_mse;
 
   wire seq_restart_pulse;
+  wire seq_restart_pulse_next;
   wire [PK_SEQ_W-1:0] seq_state;
   wire [PK_MODE_W-1:0] seq_mode;
   wire [PK_SYM_W-1:0] seq_ref_sym;
@@ -93,6 +100,7 @@ module tb_seq_fsm (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .regs_restart          (regs_restart),
+      .regs_restart_next     (restart_cmd),
       .cfg_auto_restart      (cfg_auto_restart),
       .cfg_agc_track         (cfg_agc_track),
       .cfg_agc_freeze        (cfg_agc_freeze),
@@ -111,10 +119,13 @@ module tb_seq_fsm (
       .dec_symbol            (dec_symbol),
       .dec_error             (dec_error),
       .adc_wdog_active       (adc_wdog_active),
+      .adc_wdog_next         (adc_wdog_cmd),
       .tx_wdog_active        (tx_wdog_active),
+      .tx_wdog_next          (tx_wdog_cmd),
       .mon_rollback_done     (mon_rollback_done),
       .mon_good_mse          (mon_good_mse),
       .seq_restart_pulse     (seq_restart_pulse),
+      .seq_restart_pulse_next(seq_restart_pulse_next),
       .seq_state             (seq_state),
       .seq_mode              (seq_mode),
       .seq_ref_sym           (seq_ref_sym),
@@ -555,6 +566,12 @@ module tb_seq_fsm (
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
+  always @(posedge clk) begin
+    regs_restart    <= restart_cmd;
+    adc_wdog_active <= adc_wdog_cmd;
+    tx_wdog_active  <= tx_wdog_cmd;
+  end
+
   task automatic tick(int n = 1);
     repeat (n) @(posedge clk);
   endtask
@@ -617,17 +634,17 @@ module tb_seq_fsm (
 
   task automatic do_set_wdog(bit adc, bit tx);
     wait_until(last_dec + GUARD);
-    adc_wdog_active <= adc;
-    tx_wdog_active  <= tx;
-    last_wdog = cyc + 1;
-    tick();
+    adc_wdog_cmd <= adc;
+    tx_wdog_cmd  <= tx;
+    last_wdog = cyc + 2;
+    tick(2);
   endtask
 
   task automatic restart(int cycles);
-    regs_restart <= 1'b1;
+    restart_cmd <= 1'b1;
     tick(cycles);
-    regs_restart <= 1'b0;
-    tick();
+    restart_cmd <= 1'b0;
+    tick(2);
   endtask
 
   task automatic defaults();
@@ -776,12 +793,12 @@ module tb_seq_fsm (
     longint release_at;
     begin_case("restart and AGC entry");
     defaults();
-    regs_restart <= 1'b1;
+    restart_cmd <= 1'b1;
     tick(5);
     check(seq_state == PK_SEQ_IDLE && !seq_agc_enable, "IDLE with the AGC frozen in restart");
-    regs_restart <= 1'b0;
-    release_at = cyc + 1;
-    tick();
+    restart_cmd <= 1'b0;
+    release_at = cyc + 2;
+    tick(2);
     check(cyc == release_at && seq_state == PK_SEQ_AGC && seq_agc_start,
           "AGC in the first cycle after restart");
     tick();
@@ -877,10 +894,10 @@ module tb_seq_fsm (
     begin_case("AGC budget without decisions");
     defaults();
     set_budget(PK_SEQ_AGC, 3);
-    regs_restart <= 1'b1;
+    restart_cmd <= 1'b1;
     tick(3);
-    regs_restart <= 1'b0;
-    release_at = cyc + 1;
+    restart_cmd <= 1'b0;
+    release_at = cyc + 2;
     while (!seq_timeout_evt && cyc < release_at + 200) tick();
     check(cyc == release_at + 3 * PK_PRESCALE && seq_state == PK_SEQ_FAIL, $sformatf(
           "timeout %0d cycles after AGC entry", cyc - release_at));
@@ -900,10 +917,10 @@ module tb_seq_fsm (
     defaults();
     cfg_auto_restart <= 1'b1;
     set_budget(PK_SEQ_AGC, 2);
-    regs_restart <= 1'b1;
+    restart_cmd <= 1'b1;
     tick(2);
-    regs_restart <= 1'b0;
-    release_at = cyc + 1;
+    restart_cmd <= 1'b0;
+    release_at = cyc + 2;
     while (pulses.size() < 3 && cyc < release_at + 1000) begin
       tick();
       if (seq_restart_pulse) begin
@@ -1099,10 +1116,10 @@ module tb_seq_fsm (
     set_wdog(0, 0);
     decide(3, 0);
     expect_lock(1, "lock again");
-    regs_restart <= 1'b1;
-    tick();
+    restart_cmd <= 1'b1;
+    tick(2);
     check(!seq_lock && seq_state == PK_SEQ_IDLE, "restart drops lock at once");
-    regs_restart <= 1'b0;
+    restart_cmd <= 1'b0;
     tick(LAG);
     // a decision that would lock during a watchdog arms nothing
     cfg_thr_lock_on <= '0;
@@ -1287,12 +1304,12 @@ module tb_seq_fsm (
     cmd_busy = 0;
     done = 1'b0;
     rst_n = 1'b0;
-    regs_restart = 1'b1;
+    restart_cmd = 1'b1;
     dec_strobe = 1'b0;
     dec_symbol = '0;
     dec_error = '0;
-    adc_wdog_active = 1'b0;
-    tx_wdog_active = 1'b0;
+    adc_wdog_cmd = 1'b0;
+    tx_wdog_cmd = 1'b0;
     mon_rollback_done = 1'b0;
     mon_good_mse = '0;
     defaults();

@@ -54,6 +54,10 @@ module tb_seq_strobe (
   wire ec_tx_wdog_evt;
   wire ec_adc_wdog_active;
   wire ec_tx_wdog_active;
+  wire ec_adc_wdog_next;
+  wire ec_tx_wdog_next;
+  wire no_adc_wdog_next;
+  wire no_tx_wdog_next;
 
   wire no_adc_valid_s1;
   wire [PK_ADC_W-1:0] no_adc_sample_s1;
@@ -91,7 +95,9 @@ module tb_seq_strobe (
       .seq_adc_wdog_evt   (ec_adc_wdog_evt),
       .seq_tx_wdog_evt    (ec_tx_wdog_evt),
       .seq_adc_wdog_active(ec_adc_wdog_active),
-      .seq_tx_wdog_active (ec_tx_wdog_active)
+      .seq_tx_wdog_active (ec_tx_wdog_active),
+      .seq_adc_wdog_next  (ec_adc_wdog_next),
+      .seq_tx_wdog_next   (ec_tx_wdog_next)
   );
 
   pk_seq_strobe #(
@@ -116,7 +122,9 @@ module tb_seq_strobe (
       .seq_adc_wdog_evt   (no_adc_wdog_evt),
       .seq_tx_wdog_evt    (no_tx_wdog_evt),
       .seq_adc_wdog_active(no_adc_wdog_active),
-      .seq_tx_wdog_active (no_tx_wdog_active)
+      .seq_tx_wdog_active (no_tx_wdog_active),
+      .seq_adc_wdog_next  (no_adc_wdog_next),
+      .seq_tx_wdog_next   (no_tx_wdog_next)
   );
 
   // REFERENCE MODEL
@@ -309,8 +317,20 @@ module tb_seq_strobe (
     check(0, what);
   endtask
 
+  // Watchdog states announced for the next cycle, as lock needs them
+  logic [3:0] wdog_next_q;
+  bit have_next = 0;
+
   task automatic check_outputs();
     bit ok;
+    if (have_next) begin
+      ok = {ec_adc_wdog_active, ec_tx_wdog_active, no_adc_wdog_active, no_tx_wdog_active} ==
+          wdog_next_q;
+      if (ok) passed++;
+      else fail("watchdog state differs from the one announced a cycle earlier");
+    end
+    wdog_next_q = {ec_adc_wdog_next, ec_tx_wdog_next, no_adc_wdog_next, no_tx_wdog_next};
+    have_next = 1;
     // ADC, both builds
     ok = ec_adc_valid_s1 == model[ADC].valid && ec_adc_missing_s1 == model[ADC].missing &&
         ec_adc_spacing_evt == model[ADC].spacing && ec_adc_missing_evt == model[ADC].missing &&
