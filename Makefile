@@ -9,7 +9,7 @@ YOSYS ?= yosys
 BUILD ?= build
 JOBS ?= 2
 
-RTL_F := rtl/pk_dfe.f
+RTL_F ?= rtl/pk_dfe.f
 INC := +incdir+rtl/include
 
 # Shipped builds: EC_ENABLE, TR_ENABLE, BIQUAD_ENABLE
@@ -40,7 +40,7 @@ elab_%:
 	@set -euo pipefail; b=$*; ec=$${b%%_*}; rest=$${b#*_}; tr=$${rest%%_*}; bq=$${rest#*_}; \
 	mkdir -p $(BUILD)/elab; log=$(BUILD)/elab/elab_$$b.log; \
 	echo "elab EC_ENABLE=$$ec TR_ENABLE=$$tr BIQUAD_ENABLE=$$bq"; \
-	EC=$$ec TR=$$tr BQ=$$bq $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null || { tail -30 $$log; exit 1; }; \
+	EC=$$ec TR=$$tr BQ=$$bq RTL_F=$(RTL_F) $(YOSYS) -q -l $$log -c syn/elab.tcl > /dev/null || { tail -30 $$log; exit 1; }; \
 	grep -q "ELAB CLEAN" $$log || { echo "elab: no verdict in $$log"; exit 1; }
 
 # TESTS

@@ -101,7 +101,7 @@ says so, and the case is carried in the known issues.
      - Every rollback cause needs a valid snapshot. Without one, CMD.ROLLBACK
        gets PSLVERR, a rejected proposal only returns P to A and tail
        saturation only clears its section.
-     - apb_errors (CMD.ROLLBACK without a snapshot), test_mon (MSE cause without a snapshot). The proposal and tail causes wait for their units.
+     - apb_errors (CMD.ROLLBACK without a snapshot), test_mon (MSE cause, rejected proposal and tail request, each with and without a snapshot). At the top level the proposal and tail causes wait for their units.
    * - S3
      - After a +2 slip, FFE tap 1 also needs the newest sample, which the
        schedule leaves no time for.

@@ -51,21 +51,15 @@ Verification gaps
 Design notes for review
 -----------------------
 
-* The lock port is the lock register ANDed with the restart and watchdog
-  state, and dec_strobe is its register ANDed with the inverted restart, so
-  that both fall in the first restart cycle. The specification calls lock a
-  registered level. Both ports can glitch inside a cycle when two of their
-  inputs change at one edge, and their clock-to-out runs through the restart
-  net. A registered form needs a "restart at the next edge" signal from the
-  register block and the sequencer.
+* The lock port now comes straight from its register, which is cleared at
+  the edge before the first restart cycle and before the cycle in which a
+  watchdog is seen expired. The top level forms ``dp_restart_next`` for the
+  same purpose in the decision port register of pk_dfe.
 * The reset synchronizer has no test-mode bypass, so scan cannot control the
   asynchronous resets.
-* pk_regs carries request registers that repeat the monitor's own pending
-  flags, and a stored AGC_GAIN value that nothing reads. Both are harmless and
-  due for removal.
-* Port declarations mix the ANSI style with literal widths and the older style
-  with named widths, and a few widths and state codes in pk_mon and the top are
-  literals.
+* Port declarations of pk_mon, pk_regs, pk_seq, the strobe supervisor and the
+  top are ANSI with named widths, and include the constants at file scope.
+  The other units still use the older style.
 
 * The adder tree of the DFE feedback sum and the stages after fin run without
   clock enables. The values are correct for every symbol, but the registers

@@ -81,12 +81,16 @@ Unit tests
    * - test_mon
      - pk_mon
      - commits on every edge of the region, captures, snapshots, rollbacks by
-       command and MSE, requests meeting at one boundary, rmax changes with
-       projection, restart with pending requests, random soak
+       command, MSE and tail saturation, requests meeting at one boundary, rmax
+       changes with projection, restart with pending requests, adaptation
+       proposals that pass, are projected, fail their retest or are rejected,
+       with and without a snapshot, proposals meeting every higher event,
+       random soak
    * - test_regs
      - pk_regs
      - reset values and access of every register, every PSLVERR case,
-       back-to-back accesses, RW1C races, counters, capture copy, both builds
+       back-to-back accesses, RW1C races, counters, capture copy, the echo
+       coefficient window, builds 0_0_1, 0_0_0 and 1_0_1
    * - test_seq
      - pk_seq, pk_seq_strobe
      - strobe grid faults and watchdogs, the walk through the states, PRBS
@@ -169,11 +173,11 @@ every test target:
    * - test_lc
      - 487997 passed, 0 failed
    * - test_mon
-     - 36 passed, 0 failed
+     - 44 passed, 0 failed
    * - test_regs
-     - 22 passed, 0 failed in each of the two builds
+     - 22 passed, 0 failed in each of the three builds
    * - test_seq
-     - 15172383 passed, 0 failed
+     - 14552306 passed, 0 failed
    * - channel_test
      - 4921 passed, 0 failed
    * - test_top

@@ -5,8 +5,13 @@ set ec $::env(EC)
 set tr $::env(TR)
 set bq $::env(BQ)
 
+set flist rtl/pk_dfe.f
+if {[info exists ::env(RTL_F)]} {
+  set flist $::env(RTL_F)
+}
+
 set files {}
-set fh [open rtl/pk_dfe.f r]
+set fh [open $flist r]
 foreach line [split [read $fh] "\n"] {
   set line [string trim $line]
   if {$line eq "" || [string match "+*" $line] || [string match "#*" $line] || [string match "//*" $line]} {

@@ -102,13 +102,15 @@ module pk_mon_chk #(
     return kept;
   endfunction
 
-  wire chk_biquad_ok =
-      chk_biquad_clear(mon_bank_a[BK_GB*PK_WORD_W+:PK_WORD_W],
-                       mon_bank_a[PK_BK_A1*PK_WORD_W+:PK_WORD_W],
-                       mon_bank_a[PK_BK_A2*PK_WORD_W+:PK_WORD_W]) &&
-      chk_biquad_clear(mon_bank_p[BK_GB*PK_WORD_W+:PK_WORD_W],
-                       mon_bank_p[PK_BK_A1*PK_WORD_W+:PK_WORD_W],
-                       mon_bank_p[PK_BK_A2*PK_WORD_W+:PK_WORD_W]);
+  wire chk_biquad_ok = chk_biquad_clear(
+      mon_bank_a[BK_GB*PK_WORD_W+:PK_WORD_W],
+      mon_bank_a[PK_BK_A1*PK_WORD_W+:PK_WORD_W],
+      mon_bank_a[PK_BK_A2*PK_WORD_W+:PK_WORD_W]
+  ) && chk_biquad_clear(
+      mon_bank_p[BK_GB*PK_WORD_W+:PK_WORD_W],
+      mon_bank_p[PK_BK_A1*PK_WORD_W+:PK_WORD_W],
+      mon_bank_p[PK_BK_A2*PK_WORD_W+:PK_WORD_W]
+  );
   localparam int PULSES = 7;
   wire [PULSES-1:0] chk_pulses = {
     mon_commit_done,
@@ -126,7 +128,7 @@ module pk_mon_chk #(
   wire chk_wr = |adapt_wr_en;
 
   function automatic logic [PK_BANK_W-1:0] chk_with_poles(input logic [PK_BANK_W-1:0] bank,
-                                                         input logic [POLES_W-1:0] poles);
+                                                          input logic [POLES_W-1:0] poles);
     logic [PK_BANK_W-1:0] result;
     result = bank;
     result[POLE_LSB+:POLES_W] = poles;
@@ -613,3 +615,45 @@ module pk_mon_chk #(
   end
 
 endmodule
+
+bind pk_mon pk_mon_chk #(
+    .BIQUAD_ENABLE(BIQUAD_ENABLE),
+    .WR_LANES     (WR_LANES)
+) u_mon_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .dp_restart        (dp_restart),
+    .tr_sym_pre        (tr_sym_pre),
+    .regs_shadow       (regs_shadow),
+    .regs_commit_req   (regs_commit_req),
+    .regs_capture_req  (regs_capture_req),
+    .regs_rollback_req (regs_rollback_req),
+    .regs_rmax_wr      (regs_rmax_wr),
+    .seq_rollback_req  (seq_rollback_req),
+    .adapt_wr_en       (adapt_wr_en),
+    .adapt_prop        (adapt_prop),
+    .mon_bank_a        (mon_bank_a),
+    .mon_bank_p        (mon_bank_p),
+    .mon_rmax          (mon_rmax),
+    .mon_commit_pend   (mon_commit_pend),
+    .mon_capture_pend  (mon_capture_pend),
+    .mon_rollback_pend (mon_rollback_pend),
+    .mon_rmax_pend     (mon_rmax_pend),
+    .mon_commit_done   (mon_commit_done),
+    .mon_commit_refused(mon_commit_refused),
+    .mon_capture_done  (mon_capture_done),
+    .mon_rollback_done (mon_rollback_done),
+    .mon_rmax_done     (mon_rmax_done),
+    .mon_snap_valid    (mon_snap_valid),
+    .mon_bnd           (mon_bnd),
+    .mon_rb_land       (mon_rb_land),
+    .mon_prop_take     (mon_prop_take),
+    .mon_a_reload      (mon_a_reload),
+    .evt_project       (evt_project),
+    .evt_reject        (evt_reject),
+    .mon_prop_busy     (|u_prop.mon_stage_q),
+    .mon_prop_ready    (mon_prop_ready),
+    .mon_prop_due      (mon_prop_due),
+    .mon_prop_drop     (mon_prop_drop),
+    .mon_prop_poles    (mon_prop_poles)
+);

@@ -64,6 +64,25 @@ task automatic test_reset_hard();
   min_decisions = 600;
 endtask
 
+// Lock and decisions are low from the first restart cycle, the cycle after the access phase of
+// the CTRL write. Both ports come from registers that see the restart of the next cycle.
+int n_restart_lock_checks = 0;
+
+task automatic watch_restart_write();
+  fork
+    begin
+      bit locked;
+      do @(negedge clk);
+      while (!(psel && penable && pwrite && (paddr[11:2] == 10'(R_CTRL >> 2)) && pwdata[0]));
+      locked = lock;
+      @(negedge clk);
+      if (lock !== 1'b0) fail("lock high in the first restart cycle");
+      if (dec_strobe !== 1'b0) fail("dec_strobe in the first restart cycle");
+      if (locked) n_restart_lock_checks++;
+    end
+  join_none
+endtask
+
 task automatic test_reset_soft();
   bit [31:0] d;
   bit [15:0] gain;
@@ -76,6 +95,7 @@ task automatic test_reset_soft();
 
   for (int r = 0; r < 4; r++) begin
     wait_cycles($urandom % 32);
+    watch_restart_write();
     wr(R_CTRL, CTRL_HOLD);
     wait_cycles(20 + $urandom % 60);
     rd(R_STATUS, d);
@@ -107,5 +127,6 @@ task automatic test_reset_soft();
     wait_decisions(30);
   end
   read_monitors();
+  if (n_restart_lock_checks == 0) fail("no restart was written while locked");
   min_decisions = 800;
 endtask

@@ -62,6 +62,33 @@ task automatic test_strobe_missing();
   min_decisions = 250;
 endtask
 
+// Lock is low from cycle t + 34 after the last strobe taken at t, the cycle after the watchdog
+// fires, and still high in cycle t + 33, when a strobe would have kept it.
+int n_wdog_lock_checks = 0;
+
+task automatic watch_wdog_lock();
+  fork
+    begin
+      longint n;
+      longint last;
+      n = 0;
+      last = -1;
+      while (!stop_q) begin
+        @(negedge clk);
+        n++;
+        if (adc_strobe) last = n;
+      end
+      while (n < last + 34) begin
+        @(negedge clk);
+        n++;
+        if ((n == last + 33) && (lock !== 1'b1)) break;
+        if ((n == last + 34) && (lock !== 1'b0)) fail("lock high after the watchdog fired");
+        else if (n == last + 34) n_wdog_lock_checks++;
+      end
+    end
+  join_none
+endtask
+
 task automatic test_strobe_stop_data();
   bit [31:0] d;
   src_init(4, 0.002);
@@ -72,6 +99,7 @@ task automatic test_strobe_stop_data();
   wait_decisions(20);
 
   // two missing samples, then the watchdog 33 cycles after the last strobe
+  watch_wdog_lock();
   adc_stop = 1;
   wait_cycles(200);
   qrd(R_STATUS, d);
@@ -99,6 +127,7 @@ task automatic test_strobe_stop_data();
   expect_lock(1500);
   wait_decisions(20);
   read_monitors();
+  if (n_wdog_lock_checks == 0) fail("lock fall at the watchdog not seen while locked");
   min_decisions = 300;
 endtask
 

@@ -2142,11 +2142,11 @@ module mon_bench #(
         BIQUAD_ENABLE, cov_take, cov_fix, cov_reject, cov_reject_rb, cov_drop_rmax, cov_drop_rb,
         cov_drop_commit, cov_prop_refused, cov_prop_capture, cov_tail_rb);
     begin_test("bound checker");
-    if ((u_dut.u_chk.chk_errors != 0) || (u_dut.u_chk.chk_imm_errors != 0))
+    if ((u_dut.u_mon_chk.chk_errors != 0) || (u_dut.u_mon_chk.chk_imm_errors != 0))
       fail_msg($sformatf(
                "%0d checker assertions and %0d one-expression forms failed",
-               u_dut.u_chk.chk_errors,
-               u_dut.u_chk.chk_imm_errors
+               u_dut.u_mon_chk.chk_errors,
+               u_dut.u_mon_chk.chk_imm_errors
                ));
     end_test();
   endtask

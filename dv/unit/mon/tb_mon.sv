@@ -15,48 +15,6 @@ module tb_mon;
   int passed_bq0;
   int failed_bq0;
 
-  bind pk_mon pk_mon_chk #(
-      .BIQUAD_ENABLE(BIQUAD_ENABLE),
-      .WR_LANES     (WR_LANES)
-  ) u_chk (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .dp_restart        (dp_restart),
-      .tr_sym_pre        (tr_sym_pre),
-      .regs_shadow       (regs_shadow),
-      .regs_commit_req   (regs_commit_req),
-      .regs_capture_req  (regs_capture_req),
-      .regs_rollback_req (regs_rollback_req),
-      .regs_rmax_wr      (regs_rmax_wr),
-      .seq_rollback_req  (seq_rollback_req),
-      .adapt_wr_en       (adapt_wr_en),
-      .adapt_prop        (adapt_prop),
-      .mon_bank_a        (mon_bank_a),
-      .mon_bank_p        (mon_bank_p),
-      .mon_rmax          (mon_rmax),
-      .mon_commit_pend   (mon_commit_pend),
-      .mon_capture_pend  (mon_capture_pend),
-      .mon_rollback_pend (mon_rollback_pend),
-      .mon_rmax_pend     (mon_rmax_pend),
-      .mon_commit_done   (mon_commit_done),
-      .mon_commit_refused(mon_commit_refused),
-      .mon_capture_done  (mon_capture_done),
-      .mon_rollback_done (mon_rollback_done),
-      .mon_rmax_done     (mon_rmax_done),
-      .mon_snap_valid    (mon_snap_valid),
-      .mon_bnd           (mon_bnd),
-      .mon_rb_land       (mon_rb_land),
-      .mon_prop_take     (mon_prop_take),
-      .mon_a_reload      (mon_a_reload),
-      .evt_project       (evt_project),
-      .evt_reject        (evt_reject),
-      .mon_prop_busy     (|u_prop.mon_stage_q),
-      .mon_prop_ready    (mon_prop_ready),
-      .mon_prop_due      (mon_prop_due),
-      .mon_prop_drop     (mon_prop_drop),
-      .mon_prop_poles    (mon_prop_poles)
-  );
-
   mon_bench #(
       .BIQUAD_ENABLE(1),
       .SEED         (11)
