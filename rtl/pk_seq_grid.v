@@ -4,33 +4,20 @@ module pk_seq_grid #(
     parameter integer WDOG   = 32,
     parameter integer DATA_W = 12
 ) (
-    clk,
-    rst_n,
-    dp_restart,
-    in_strobe,
-    in_data,
-    seq_valid_s1,
-    seq_data_s1,
-    seq_missing_s1,
-    seq_spacing_evt,
-    seq_missing_evt,
-    seq_wdog_evt,
-    seq_wdog_active
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              dp_restart,
+    input  wire              in_strobe,
+    input  wire [DATA_W-1:0] in_data,
+    output reg               seq_valid_s1,
+    output reg  [DATA_W-1:0] seq_data_s1,
+    output reg               seq_missing_s1,
+    output reg               seq_spacing_evt,
+    output reg               seq_missing_evt,
+    output reg               seq_wdog_evt,
+    output reg               seq_wdog_active,
+    output wire              seq_wdog_next
 );
-
-  // PORTS
-  input wire clk;
-  input wire rst_n;
-  input wire dp_restart;
-  input wire in_strobe;
-  input wire [DATA_W-1:0] in_data;
-  output reg seq_valid_s1;
-  output reg [DATA_W-1:0] seq_data_s1;
-  output reg seq_missing_s1;
-  output reg seq_spacing_evt;
-  output reg seq_missing_evt;
-  output reg seq_wdog_evt;
-  output reg seq_wdog_active;
 
   localparam integer PHASE_W = $clog2(PERIOD);
   localparam integer WDOG_W = $clog2(WDOG);
@@ -88,19 +75,20 @@ module pk_seq_grid #(
 
   // WATCHDOG
   // A restart counts as a strobe taken in its last cycle, so the count starts over after it.
+  // The next state goes out too, so that lock can fall from its own register.
+  assign seq_wdog_next = !(dp_restart || strobe_take) && (wdog_fire || seq_wdog_active);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wdog_count_q    <= {WDOG_W{1'b0}};
       seq_wdog_evt    <= 1'b0;
       seq_wdog_active <= 1'b0;
     end else begin
-      seq_wdog_evt <= wdog_fire;
+      seq_wdog_evt    <= wdog_fire;
+      seq_wdog_active <= seq_wdog_next;
       if (dp_restart || strobe_take) begin
-        wdog_count_q    <= {WDOG_W{1'b0}};
-        seq_wdog_active <= 1'b0;
-      end else if (wdog_fire) begin
-        seq_wdog_active <= 1'b1;
-      end else if (!seq_wdog_active) begin
+        wdog_count_q <= {WDOG_W{1'b0}};
+      end else if (!wdog_fire && !seq_wdog_active) begin
         wdog_count_q <= wdog_count_q + 1'b1;
       end
     end

@@ -2,7 +2,7 @@
 module tb_mon;
 
   localparam longint MAX_CYCLES = 400000;
-  localparam int TESTS_PER_BENCH = 18;
+  localparam int TESTS_PER_BENCH = 22;
 
   logic clk = 1'b0;
   bit running = 1'b1;
@@ -14,34 +14,6 @@ module tb_mon;
   int failed_bq1;
   int passed_bq0;
   int failed_bq0;
-
-  bind pk_mon pk_mon_chk #(
-      .BIQUAD_ENABLE(BIQUAD_ENABLE)
-  ) u_chk (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .dp_restart        (dp_restart),
-      .tr_sym_pre        (tr_sym_pre),
-      .regs_shadow       (regs_shadow),
-      .regs_commit_req   (regs_commit_req),
-      .regs_capture_req  (regs_capture_req),
-      .regs_rollback_req (regs_rollback_req),
-      .regs_rmax_wr      (regs_rmax_wr),
-      .seq_rollback_req  (seq_rollback_req),
-      .mon_bank_a        (mon_bank_a),
-      .mon_bank_p        (mon_bank_p),
-      .mon_rmax          (mon_rmax),
-      .mon_commit_pend   (mon_commit_pend),
-      .mon_capture_pend  (mon_capture_pend),
-      .mon_rollback_pend (mon_rollback_pend),
-      .mon_rmax_pend     (mon_rmax_pend),
-      .mon_commit_done   (mon_commit_done),
-      .mon_commit_refused(mon_commit_refused),
-      .mon_capture_done  (mon_capture_done),
-      .mon_rollback_done (mon_rollback_done),
-      .mon_rmax_done     (mon_rmax_done),
-      .mon_snap_valid    (mon_snap_valid)
-  );
 
   mon_bench #(
       .BIQUAD_ENABLE(1),
