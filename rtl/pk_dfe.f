@@ -6,6 +6,8 @@ rtl/pk_ec_bypass.v
 rtl/pk_lc.v
 rtl/pk_tr_bypass.v
 rtl/pk_ffe.v
+rtl/pk_dfe_tail.v
+rtl/pk_dfe_biquad.v
 rtl/pk_dfe.v
 rtl/pk_mon_region.v
 rtl/pk_mon_recip.v

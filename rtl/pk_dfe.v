@@ -1,39 +1,52 @@
-// Decision feedback loop, slicer and decision port registers.
-module pk_dfe (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             dp_restart,
-    input  wire             tr_sym_pre,
-    input  wire             tr_sym_fin,
-    input  wire             ffe_valid,
-    input  wire [     23:0] ffe_y,
-    // The loop does not use the running number.
+// Decision feedback loop, tail sections, slicer and decision port registers.
+`include "pk_unit.vh"
+
+module pk_dfe #(
+    parameter integer BIQUAD_ENABLE = 1
+) (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             dp_restart,
+    input  wire                             dp_restart_next,   // dp_restart of the next cycle
+    input  wire                             tr_sym_pre,
+    input  wire                             tr_sym_fin,
+    input  wire                             ffe_valid,
+    input  wire [            PK_LOOP_W-1:0] ffe_y,
+    // The loop reads neither the running number nor the reserved TAIL_CFG bits.
     // verilator lint_off UNUSEDSIGNAL
-    input  wire [      7:0] ffe_num,
+    input  wire [             PK_NUM_W-1:0] ffe_num,
+    input  wire [            PK_APB_DW-1:0] cfg_tail,          // TAIL_CFG in force
     // verilator lint_on UNUSEDSIGNAL
-    input  wire [     15:0] cfg_mask,
-    input  wire [16*18-1:0] bank_coef,
-    input  wire [     23:0] tail_sum,
-    input  wire [      1:0] seq_mode,
-    input  wire [      2:0] seq_ref_sym,
-    output reg              dec_strobe,
-    output reg  [      2:0] dec_symbol,
-    output reg  [     11:0] dec_soft,
-    output reg  [     11:0] dec_error,
-    output reg  [     23:0] dfe_err_loop,
-    output reg  [     23:0] dfe_z_loop,
-    output reg  [      3:0] dfe_fb_level,
-    output reg              dfe_sat_evt
+    input  wire [          PK_DFE_TAPS-1:0] cfg_mask,
+    input  wire [PK_DFE_TAPS*PK_DFE_CW-1:0] bank_coef,
+    input  wire [  PK_TAILS*PK_GAIN_CW-1:0] bank_gain,         // g1, g2, gb
+    input  wire [   PK_POLES*PK_POLE_W-1:0] bank_pole,         // p1, p2, a1, a2
+    input  wire [            PK_MODE_W-1:0] seq_mode,
+    input  wire [             PK_SYM_W-1:0] seq_ref_sym,
+    output reg                              dec_strobe,
+    output reg  [             PK_SYM_W-1:0] dec_symbol,
+    output reg  [            PK_SOFT_W-1:0] dec_soft,
+    output reg  [            PK_SOFT_W-1:0] dec_error,
+    output reg  [            PK_LOOP_W-1:0] dfe_err_loop,
+    output reg  [            PK_LOOP_W-1:0] dfe_z_loop,
+    output reg  [             PK_LEV_W-1:0] dfe_fb_level,
+    output reg                              dfe_sat_evt,
+    output reg                              dfe_tail_valid,
+    output wire [  PK_TAILS*PK_STATE_W-1:0] dfe_tail_state,    // s1, s2, sb
+    output wire [             PK_TAILS-1:0] dfe_tail_clear,
+    output reg                              dfe_tail_sat_evt,
+    output reg                              dfe_tail_rb_req
 );
 
-  `include "pk_defs.vh"
-
   localparam integer FB_TAPS = PK_DFE_TAPS - 1;  // taps 2 to 16
-  localparam integer HISTORY_W = PK_DFE_TAPS * PK_LEV_W;
+  localparam integer HISTORY_LEN = PK_DFE_TAPS + 1;  // D(k-17) for a start count of 16
+  localparam integer HISTORY_W = HISTORY_LEN * PK_LEV_W;
   localparam integer MAG_W = PK_DFE_CW + 3;  // b times 7
   localparam integer TERM_W = MAG_W + 1;  // 2 b D in F16
   localparam integer SUM_W = TERM_W + 4;  // fifteen tree operands
-  localparam integer QSUM_W = SUM_W + 1;
+  localparam integer PAIR_W = PK_TAIL_OUT_W + 1;
+  localparam integer TAIL_SUM_W = PK_TAIL_OUT_W + 2;  // three section outputs
+  localparam integer QSUM_W = TAIL_SUM_W + 1;
   localparam integer YQ_W = PK_LOOP_W + 1;
   localparam integer ZSUM_W = YQ_W + 1;
   localparam integer WIDE_W = QSUM_W;  // widest value saturated to the loop width
@@ -43,9 +56,23 @@ module pk_dfe (
   localparam integer RND_W = PK_LOOP_W + 1 - RND_SH;
   localparam integer ERR_W = RND_W + 1;
   localparam integer B1_MULTIPLES = 4;  // odd level magnitudes 1, 3, 5, 7
+  localparam integer HIST_AW = 5;  // history index 0 to 16
   localparam [2:0] SYM_LOW = 3'd1;  // two-level decision, level -5
   localparam [2:0] SYM_HIGH = 3'd6;  // two-level decision, level +5
   localparam [2:0] SYM_MAX = 3'd7;
+
+  // Schedule bits, bit i high in window cycle i + 1 (the pre cycle is window cycle 0)
+  localparam integer SCHED_LEN = 7;
+  localparam integer AT_TERMS = 0;
+  localparam integer AT_SUM_S3 = 1;
+  localparam integer AT_SUM_S4 = 2;
+  localparam integer AT_SUM_S5 = 3;
+  localparam integer AT_SUM_S6 = 4;
+  localparam integer AT_TAIL_VALID = 2;  // every state ready in window cycle 4
+  localparam integer AT_TAIL_SAT = 3;
+  localparam integer AT_TAIL_PAIR = 4;  // first-order outputs ready in window cycle 5
+  localparam integer AT_TAIL_SUM = 5;  // biquad output ready in window cycle 6
+  localparam integer AT_TAIL_RB = 6;  // request in window cycle 8, after boundary k
 
   // SATURATION
   function ovf_loop;
@@ -129,29 +156,33 @@ module pk_dfe (
   wire dfe_fin = tr_sym_fin & ~dp_restart;
   wire dfe_ffe = ffe_valid & ~dp_restart;
 
-  // SCHEDULE VALIDS
-  reg  dfe_win_valid_s1;
-  reg  dfe_valid_s21;
-  reg  dfe_valid_s22;
+  // SCHEDULE
+  reg [SCHED_LEN-1:0] dfe_sched_q;
+  reg dfe_fin_s17;
+  reg dfe_valid_s21;
+  reg dfe_valid_s22;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dfe_win_valid_s1 <= 1'b0;
-      dfe_valid_s21    <= 1'b0;
-      dfe_valid_s22    <= 1'b0;
+      dfe_sched_q   <= {SCHED_LEN{1'b0}};
+      dfe_fin_s17   <= 1'b0;
+      dfe_valid_s21 <= 1'b0;
+      dfe_valid_s22 <= 1'b0;
     end else if (dp_restart) begin
-      dfe_win_valid_s1 <= 1'b0;
-      dfe_valid_s21    <= 1'b0;
-      dfe_valid_s22    <= 1'b0;
+      dfe_sched_q   <= {SCHED_LEN{1'b0}};
+      dfe_fin_s17   <= 1'b0;
+      dfe_valid_s21 <= 1'b0;
+      dfe_valid_s22 <= 1'b0;
     end else begin
-      dfe_win_valid_s1 <= dfe_pre;
-      dfe_valid_s21    <= dfe_ffe;
-      dfe_valid_s22    <= dfe_valid_s21;
+      dfe_sched_q   <= {dfe_sched_q[SCHED_LEN-2:0], dfe_pre};
+      dfe_fin_s17   <= dfe_fin;
+      dfe_valid_s21 <= dfe_ffe;
+      dfe_valid_s22 <= dfe_valid_s21;
     end
   end
 
   // FEEDBACK HISTORY
-  reg  [     HISTORY_W-1:0] dfe_history;  // D(k-1) in the low nibble, D(k-16) in the high one
+  reg  [     HISTORY_W-1:0] dfe_history;  // D(k-1) in the low nibble, D(k-17) in the high one
 
   // WINDOW: LEVEL SNAPSHOT AND TAP TERMS
   // At 16-cycle spacing pre meets the fin of the symbol before, whose decision
@@ -190,7 +221,7 @@ module pk_dfe (
   reg [     PK_DFE_CW-1:0] dfe_b1_s2;
 
   always @(posedge clk) begin
-    if (dfe_win_valid_s1) begin
+    if (dfe_sched_q[AT_TERMS]) begin
       dfe_term_s2 <= dfe_term;
       dfe_negative_s2 <= dfe_negative;
       dfe_b1_s2 <= cfg_mask[0] ? bank_coef[PK_DFE_CW-1:0] : {PK_DFE_CW{1'b0}};
@@ -229,16 +260,153 @@ module pk_dfe (
     end
   endgenerate
 
-  // The tree settles long before fin and its input holds until the next window,
-  // so the sum registers run without enables.
   always @(posedge clk) begin
-    dfe_sum_s3    <= dfe_sum1;
-    dfe_sum_s4    <= dfe_sum2;
-    dfe_sum_s5    <= dfe_sum3;
-    dfe_fb_sum_s6 <= dfe_sum_s5[SUM_W-1:0] + dfe_sum_s5[2*SUM_W-1:SUM_W];
+    if (dfe_sched_q[AT_SUM_S3]) begin
+      dfe_sum_s3 <= dfe_sum1;
+    end
+    if (dfe_sched_q[AT_SUM_S4]) begin
+      dfe_sum_s4 <= dfe_sum2;
+    end
+    if (dfe_sched_q[AT_SUM_S5]) begin
+      dfe_sum_s5 <= dfe_sum3;
+    end
+    if (dfe_sched_q[AT_SUM_S6]) begin
+      dfe_fb_sum_s6 <= dfe_sum_s5[SUM_W-1:0] + dfe_sum_s5[2*SUM_W-1:SUM_W];
+    end
   end
 
-  // FIN: TAIL SUM AND b1 MULTIPLES
+  // TAIL SECTIONS
+  // X = D(k - N - 1) is taken at pre, with the history one entry short when
+  // the decision of symbol k - 1 is still in flight.
+  function [PK_LEV_W-1:0] tail_level;
+    input [HISTORY_W-1:0] history;
+    input [PK_TAIL_N_W-1:0] start_minus_one;
+    input in_flight;
+    reg [HIST_AW-1:0] index;
+    begin
+      index = {{(HIST_AW - PK_TAIL_N_W) {1'b0}}, start_minus_one} + {{(HIST_AW - 1) {1'b0}}, ~in_flight};
+      tail_level = history[index*PK_LEV_W+:PK_LEV_W];
+    end
+  endfunction
+
+  wire [PK_LEV_W-1:0] dfe_x1 = tail_level(
+      dfe_history, cfg_tail[PK_TAIL_N1_LSB+:PK_TAIL_N_W], dfe_fin
+  );
+  wire [PK_LEV_W-1:0] dfe_x2 = tail_level(
+      dfe_history, cfg_tail[PK_TAIL_N2_LSB+:PK_TAIL_N_W], dfe_fin
+  );
+  wire [PK_TAIL_SAT_LIMIT_W-1:0] dfe_sat_limit =
+      cfg_tail[PK_TAIL_SAT_LIMIT_LSB+:PK_TAIL_SAT_LIMIT_W];
+
+  wire [PK_STATE_W-1:0] dfe_s1;
+  wire [PK_STATE_W-1:0] dfe_s2;
+  wire [PK_STATE_W-1:0] dfe_sb;
+  wire [PK_TAILS-1:0] dfe_tail_sat;
+  wire [PK_TAIL_OUT_W-1:0] dfe_o1;
+  wire [PK_TAIL_OUT_W-1:0] dfe_o2;
+  wire [PK_TAIL_OUT_W-1:0] dfe_ob;
+
+  pk_dfe_tail u_tail1 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_restart    (dp_restart),
+      .tail_start    (dfe_pre),
+      .tail_input    (dfe_x1),
+      .tail_pole     (bank_pole[0*PK_POLE_W+:PK_POLE_W]),
+      .tail_enable   (cfg_tail[PK_TAIL_T1_EN]),
+      .tail_sat_limit(dfe_sat_limit),
+      .tail_gain     (bank_gain[0*PK_GAIN_CW+:PK_GAIN_CW]),
+      .tail_state    (dfe_s1),
+      .tail_sat      (dfe_tail_sat[0]),
+      .tail_clear    (dfe_tail_clear[0]),
+      .tail_out      (dfe_o1)
+  );
+
+  pk_dfe_tail u_tail2 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_restart    (dp_restart),
+      .tail_start    (dfe_pre),
+      .tail_input    (dfe_x2),
+      .tail_pole     (bank_pole[1*PK_POLE_W+:PK_POLE_W]),
+      .tail_enable   (cfg_tail[PK_TAIL_T2_EN]),
+      .tail_sat_limit(dfe_sat_limit),
+      .tail_gain     (bank_gain[1*PK_GAIN_CW+:PK_GAIN_CW]),
+      .tail_state    (dfe_s2),
+      .tail_sat      (dfe_tail_sat[1]),
+      .tail_clear    (dfe_tail_clear[1]),
+      .tail_out      (dfe_o2)
+  );
+
+  generate
+    if (BIQUAD_ENABLE != 0) begin : g_biquad
+      wire [PK_LEV_W-1:0] dfe_xb = tail_level(
+          dfe_history, cfg_tail[PK_TAIL_NB_LSB+:PK_TAIL_N_W], dfe_fin
+      );
+
+      pk_dfe_biquad u_biquad (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dp_restart    (dp_restart),
+          .tail_start    (dfe_pre),
+          .tail_input    (dfe_xb),
+          .tail_a1       (bank_pole[2*PK_POLE_W+:PK_POLE_W]),
+          .tail_a2       (bank_pole[3*PK_POLE_W+:PK_POLE_W]),
+          .tail_enable   (cfg_tail[PK_TAIL_TB_EN]),
+          .tail_sat_limit(dfe_sat_limit),
+          .tail_gain     (bank_gain[2*PK_GAIN_CW+:PK_GAIN_CW]),
+          .tail_state    (dfe_sb),
+          .tail_sat      (dfe_tail_sat[2]),
+          .tail_clear    (dfe_tail_clear[2]),
+          .tail_out      (dfe_ob)
+      );
+    end else begin : g_no_biquad
+      // The biquad gain and coefficients read as zero in this build
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire dfe_biquad_unused = ^{bank_gain[2*PK_GAIN_CW+:PK_GAIN_CW], bank_pole[2*PK_POLE_W+:2*PK_POLE_W]};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign dfe_sb            = {PK_STATE_W{1'b0}};
+      assign dfe_tail_sat[2]   = 1'b0;
+      assign dfe_tail_clear[2] = 1'b0;
+      assign dfe_ob            = {PK_TAIL_OUT_W{1'b0}};
+    end
+  endgenerate
+
+  assign dfe_tail_state = {dfe_sb, dfe_s2, dfe_s1};
+
+  // TAIL SUM
+  reg [PAIR_W-1:0] dfe_tail_pair_s7;
+  reg [TAIL_SUM_W-1:0] dfe_tail_sum_s8;  // T_k, held until fin
+
+  always @(posedge clk) begin
+    if (dfe_sched_q[AT_TAIL_PAIR]) begin
+      dfe_tail_pair_s7 <= {dfe_o1[PK_TAIL_OUT_W-1], dfe_o1} + {dfe_o2[PK_TAIL_OUT_W-1], dfe_o2};
+    end
+    if (dfe_sched_q[AT_TAIL_SUM]) begin
+      dfe_tail_sum_s8 <= {dfe_tail_pair_s7[PAIR_W-1], dfe_tail_pair_s7}
+          + {{(TAIL_SUM_W - PK_TAIL_OUT_W) {dfe_ob[PK_TAIL_OUT_W-1]}}, dfe_ob};
+    end
+  end
+
+  // TAIL EVENTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dfe_tail_valid   <= 1'b0;
+      dfe_tail_sat_evt <= 1'b0;
+      dfe_tail_rb_req  <= 1'b0;
+    end else if (dp_restart) begin
+      dfe_tail_valid   <= 1'b0;
+      dfe_tail_sat_evt <= 1'b0;
+      dfe_tail_rb_req  <= 1'b0;
+    end else begin
+      dfe_tail_valid   <= dfe_sched_q[AT_TAIL_VALID] & ~dp_restart_next;
+      dfe_tail_sat_evt <= dfe_sched_q[AT_TAIL_SAT] & (|dfe_tail_sat) & ~dp_restart_next;
+      dfe_tail_rb_req  <= dfe_sched_q[AT_TAIL_RB] & (|dfe_tail_clear) & ~dp_restart_next;
+    end
+  end
+
+  // FIN: q SUM AND b1 MULTIPLES
   wire                           dfe_b1_sign = dfe_b1_s2[PK_DFE_CW-1];
   wire [B1_MULTIPLES*TERM_W-1:0] dfe_b1_minus;
   reg  [             QSUM_W-1:0] dfe_qsum_s17;
@@ -256,8 +424,8 @@ module pk_dfe (
 
   always @(posedge clk) begin
     if (dfe_fin) begin
-      dfe_qsum_s17 <= {dfe_fb_sum_s6[SUM_W-1], dfe_fb_sum_s6}
-          + {{(QSUM_W - PK_LOOP_W) {tail_sum[PK_LOOP_W-1]}}, tail_sum};
+      dfe_qsum_s17 <= {{(QSUM_W - SUM_W) {dfe_fb_sum_s6[SUM_W-1]}}, dfe_fb_sum_s6}
+          + {dfe_tail_sum_s8[TAIL_SUM_W-1], dfe_tail_sum_s8};
       dfe_b1_plus_s17[TERM_W-1:0] <= {{3{dfe_b1_sign}}, dfe_b1_s2, 1'b0};
       dfe_b1_plus_s17[2*TERM_W-1:TERM_W] <= {{3{dfe_b1_sign}}, dfe_b1_s2, 1'b0}
           + {{2{dfe_b1_sign}}, dfe_b1_s2, 2'b00};
@@ -270,9 +438,11 @@ module pk_dfe (
 
   // q SATURATION AND NEGATIVE b1 MULTIPLES
   always @(posedge clk) begin
-    dfe_q_s18        <= sat_loop(dfe_qsum_s17);
-    dfe_q_sat_s18    <= ovf_loop(dfe_qsum_s17);
-    dfe_b1_minus_s18 <= dfe_b1_minus;
+    if (dfe_fin_s17) begin
+      dfe_q_s18        <= sat_loop(dfe_qsum_s17);
+      dfe_q_sat_s18    <= ovf_loop(dfe_qsum_s17);
+      dfe_b1_minus_s18 <= dfe_b1_minus;
+    end
   end
 
   // LOOP STAGE 1: y - q AND THE b1 TERM OF D(k-1)
@@ -353,33 +523,32 @@ module pk_dfe (
   wire dfe_sat_s22 = dfe_q_sat_s22 | dfe_z_sat_s22 | ovf_loop(dfe_e_wide_s22);
 
   // OUTPUT REGISTERS AND HISTORY
-  reg dfe_strobe_s23;
-  reg dfe_sat_s23;
-
+  // The strobes look one cycle ahead at restart, so that they fall in the
+  // first restart cycle straight from their flops.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dfe_history    <= {HISTORY_W{1'b0}};
-      dfe_strobe_s23 <= 1'b0;
-      dfe_sat_s23    <= 1'b0;
-      dec_symbol     <= {PK_SYM_W{1'b0}};
-      dec_soft       <= {PK_SOFT_W{1'b0}};
-      dec_error      <= {PK_SOFT_W{1'b0}};
-      dfe_err_loop   <= {PK_LOOP_W{1'b0}};
-      dfe_z_loop     <= {PK_LOOP_W{1'b0}};
-      dfe_fb_level   <= {PK_LEV_W{1'b0}};
+      dfe_history  <= {HISTORY_W{1'b0}};
+      dec_strobe   <= 1'b0;
+      dfe_sat_evt  <= 1'b0;
+      dec_symbol   <= {PK_SYM_W{1'b0}};
+      dec_soft     <= {PK_SOFT_W{1'b0}};
+      dec_error    <= {PK_SOFT_W{1'b0}};
+      dfe_err_loop <= {PK_LOOP_W{1'b0}};
+      dfe_z_loop   <= {PK_LOOP_W{1'b0}};
+      dfe_fb_level <= {PK_LEV_W{1'b0}};
     end else if (dp_restart) begin
-      dfe_history    <= {HISTORY_W{1'b0}};
-      dfe_strobe_s23 <= 1'b0;
-      dfe_sat_s23    <= 1'b0;
-      dec_symbol     <= {PK_SYM_W{1'b0}};
-      dec_soft       <= {PK_SOFT_W{1'b0}};
-      dec_error      <= {PK_SOFT_W{1'b0}};
-      dfe_err_loop   <= {PK_LOOP_W{1'b0}};
-      dfe_z_loop     <= {PK_LOOP_W{1'b0}};
-      dfe_fb_level   <= {PK_LEV_W{1'b0}};
+      dfe_history  <= {HISTORY_W{1'b0}};
+      dec_strobe   <= 1'b0;
+      dfe_sat_evt  <= 1'b0;
+      dec_symbol   <= {PK_SYM_W{1'b0}};
+      dec_soft     <= {PK_SOFT_W{1'b0}};
+      dec_error    <= {PK_SOFT_W{1'b0}};
+      dfe_err_loop <= {PK_LOOP_W{1'b0}};
+      dfe_z_loop   <= {PK_LOOP_W{1'b0}};
+      dfe_fb_level <= {PK_LEV_W{1'b0}};
     end else begin
-      dfe_strobe_s23 <= dfe_valid_s22;
-      dfe_sat_s23    <= dfe_valid_s22 & dfe_sat_s22;
+      dec_strobe  <= dfe_valid_s22 & ~dp_restart_next;
+      dfe_sat_evt <= dfe_valid_s22 & dfe_sat_s22 & ~dp_restart_next;
       if (dfe_valid_s22) begin
         dfe_history  <= {dfe_history[HISTORY_W-PK_LEV_W-1:0], dfe_level_s22};
         dec_symbol   <= dfe_sym_s22;
@@ -390,13 +559,6 @@ module pk_dfe (
         dfe_fb_level <= dfe_level_s22;
       end
     end
-  end
-
-  // Restart arrives registered in the cycle it takes effect, so the strobes are
-  // gated by the level itself to keep decisions off the port while it is high.
-  always @(dfe_strobe_s23 or dfe_sat_s23 or dp_restart) begin
-    dec_strobe  = dfe_strobe_s23 & ~dp_restart;
-    dfe_sat_evt = dfe_sat_s23 & ~dp_restart;
   end
 
 endmodule

@@ -1,35 +1,34 @@
 // Top level of the long-line receive equalizer.
+`include "pk_unit.vh"
+
 module pk_dfe_top #(
     parameter integer EC_ENABLE = 0,
     parameter integer TR_ENABLE = 0,
     parameter integer BIQUAD_ENABLE = 1
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        adc_strobe,
-    input  wire [11:0] adc_sample,
-    input  wire        tx_strobe,
-    input  wire [ 2:0] tx_symbol,
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    input  wire [ 2:0] pprot,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-    output wire        dec_strobe,
-    output wire [ 2:0] dec_symbol,
-    output wire [11:0] dec_soft,
-    output wire [11:0] dec_error,
-    output wire        lock,
-    output wire        alarm
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     adc_strobe,
+    input  wire [     PK_ADC_W-1:0] adc_sample,
+    input  wire                     tx_strobe,
+    input  wire [     PK_SYM_W-1:0] tx_symbol,
+    input  wire                     psel,
+    input  wire                     penable,
+    input  wire                     pwrite,
+    input  wire [    PK_APB_AW-1:0] paddr,
+    input  wire [    PK_APB_DW-1:0] pwdata,
+    input  wire [    PK_APB_SW-1:0] pstrb,
+    input  wire [PK_APB_PROT_W-1:0] pprot,
+    output wire [    PK_APB_DW-1:0] prdata,
+    output wire                     pready,
+    output wire                     pslverr,
+    output wire                     dec_strobe,
+    output wire [     PK_SYM_W-1:0] dec_symbol,
+    output wire [    PK_SOFT_W-1:0] dec_soft,
+    output wire [    PK_SOFT_W-1:0] dec_error,
+    output wire                     lock,
+    output wire                     alarm
 );
-
-  `include "pk_defs.vh"
-  `include "pk_regmap.vh"
 
   // RESET
   wire                             rst_n_sync;
@@ -74,15 +73,21 @@ module pk_dfe_top #(
   wire [            PK_LOOP_W-1:0] dfe_z_loop;
   wire [             PK_LEV_W-1:0] dfe_fb_level;
   wire                             dfe_sat_evt;
-  wire [            PK_LOOP_W-1:0] tail_sum;
+  wire                             dfe_tail_valid;
+  wire [  PK_TAILS*PK_STATE_W-1:0] dfe_tail_state;
+  wire [             PK_TAILS-1:0] dfe_tail_clear;
+  wire                             dfe_tail_sat_evt;
+  wire                             dfe_tail_rb_req;
 
   // COEFFICIENTS AND LIVE CONFIGURATION
   wire [            PK_BANK_W-1:0] mon_bank_a;
   wire [PK_FFE_TAPS*PK_FFE_CW-1:0] ffe_coef;
   wire [PK_DFE_TAPS*PK_DFE_CW-1:0] dfe_coef;
+  wire [  PK_TAILS*PK_GAIN_CW-1:0] dfe_gain;
+  wire [   PK_POLES*PK_POLE_W-1:0] dfe_pole;
   wire [          PK_FFE_TAPS-1:0] mon_ffe_mask;
   wire [          PK_DFE_TAPS-1:0] mon_dfe_mask;
-  wire [                     31:0] mon_tail_cfg;
+  wire [            PK_APB_DW-1:0] mon_tail_cfg;
   wire [                     21:0] mon_rmax;
   wire                             mon_commit_pend;
   wire                             mon_capture_pend;
@@ -129,6 +134,7 @@ module pk_dfe_top #(
 
   // SEQUENCER
   wire                             dp_restart;
+  wire                             dp_restart_next;
   wire                             seq_restart_pulse;
   wire [             PK_SEQ_W-1:0] seq_state;
   wire [            PK_MODE_W-1:0] seq_mode;
@@ -147,6 +153,12 @@ module pk_dfe_top #(
   wire                             seq_rollback_limit_evt;
 
   assign dp_restart = regs_restart | seq_restart_pulse;
+
+  // Restart in the next cycle, from a CTRL write in this access phase. The
+  // sequencer's own restart pulse cannot be seen one cycle ahead from here.
+  wire top_ctrl_write = psel & penable & pwrite & rst_n_sync
+      & (paddr[PK_APB_AW-1:2] == PK_REG_CTRL[PK_APB_AW-1:2]) & (&pstrb);
+  assign dp_restart_next = top_ctrl_write ? pwdata[PK_CTRL_RESTART] : regs_restart;
 
   pk_rst_sync u_rst_sync (
       .clk       (clk),
@@ -260,7 +272,13 @@ module pk_dfe_top #(
       assign dfe_coef[tap*PK_DFE_CW+:PK_DFE_CW] =
           mon_bank_a[(PK_BK_DFE+tap)*PK_WORD_W+(PK_WORD_W-PK_DFE_CW)+:PK_DFE_CW];
     end
+    for (tap = 0; tap < PK_TAILS; tap = tap + 1) begin : g_tail_gain
+      assign dfe_gain[tap*PK_GAIN_CW+:PK_GAIN_CW] =
+          mon_bank_a[(PK_BK_GAIN+tap)*PK_WORD_W+(PK_WORD_W-PK_GAIN_CW)+:PK_GAIN_CW];
+    end
   endgenerate
+
+  assign dfe_pole = mon_bank_a[PK_BK_P1*PK_WORD_W+:PK_POLES*PK_POLE_W];
 
   pk_ffe u_ffe (
       .clk        (clk),
@@ -280,31 +298,38 @@ module pk_dfe_top #(
       .ffe_sat_evt(ffe_sat_evt)
   );
 
-  // Tail sections join in a later release; their sum enters the loop add.
-  assign tail_sum = {PK_LOOP_W{1'b0}};
-
-  pk_dfe u_dfe (
-      .clk         (clk),
-      .rst_n       (rst_n_sync),
-      .dp_restart  (dp_restart),
-      .tr_sym_pre  (tr_sym_pre),
-      .tr_sym_fin  (tr_sym_fin),
-      .ffe_valid   (ffe_valid),
-      .ffe_y       (ffe_y),
-      .ffe_num     (ffe_num),
-      .cfg_mask    (mon_dfe_mask),
-      .bank_coef   (dfe_coef),
-      .tail_sum    (tail_sum),
-      .seq_mode    (seq_mode),
-      .seq_ref_sym (seq_ref_sym),
-      .dec_strobe  (dec_strobe),
-      .dec_symbol  (dec_symbol),
-      .dec_soft    (dec_soft),
-      .dec_error   (dec_error),
-      .dfe_err_loop(dfe_err_loop),
-      .dfe_z_loop  (dfe_z_loop),
-      .dfe_fb_level(dfe_fb_level),
-      .dfe_sat_evt (dfe_sat_evt)
+  pk_dfe #(
+      .BIQUAD_ENABLE(BIQUAD_ENABLE)
+  ) u_dfe (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .dp_restart      (dp_restart),
+      .dp_restart_next (dp_restart_next),
+      .tr_sym_pre      (tr_sym_pre),
+      .tr_sym_fin      (tr_sym_fin),
+      .ffe_valid       (ffe_valid),
+      .ffe_y           (ffe_y),
+      .ffe_num         (ffe_num),
+      .cfg_tail        (mon_tail_cfg),
+      .cfg_mask        (mon_dfe_mask),
+      .bank_coef       (dfe_coef),
+      .bank_gain       (dfe_gain),
+      .bank_pole       (dfe_pole),
+      .seq_mode        (seq_mode),
+      .seq_ref_sym     (seq_ref_sym),
+      .dec_strobe      (dec_strobe),
+      .dec_symbol      (dec_symbol),
+      .dec_soft        (dec_soft),
+      .dec_error       (dec_error),
+      .dfe_err_loop    (dfe_err_loop),
+      .dfe_z_loop      (dfe_z_loop),
+      .dfe_fb_level    (dfe_fb_level),
+      .dfe_sat_evt     (dfe_sat_evt),
+      .dfe_tail_valid  (dfe_tail_valid),
+      .dfe_tail_state  (dfe_tail_state),
+      .dfe_tail_clear  (dfe_tail_clear),
+      .dfe_tail_sat_evt(dfe_tail_sat_evt),
+      .dfe_tail_rb_req (dfe_tail_rb_req)
   );
 
   pk_mon #(
@@ -469,7 +494,7 @@ module pk_dfe_top #(
       .evt_sat_lc         (lc_sat_evt),
       .evt_sat_ffe        (ffe_sat_evt),
       .evt_sat_dfe        (dfe_sat_evt),
-      .evt_sat_tail       (1'b0),
+      .evt_sat_tail       (dfe_tail_sat_evt),
       .evt_sat_ec         (ec_sat_evt),
       .evt_sat_tr         (tr_sat_evt),
       .evt_sat_adapt      (1'b0),

@@ -1,7 +1,10 @@
 // Shared widths, formats and constants of the equalizer.
 // A format "S<w>F<f>" is a <w>-bit two's-complement word with <f> fraction bits.
 // Every module includes this file and uses only a part of it.
+// Modules with ANSI ports see these at compilation-unit scope, and a module
+// that includes the file again shadows them with the same values.
 // verilator lint_off UNUSEDPARAM
+// verilator lint_off VARHIDDEN
 
 // CLOCK AND EVENT SCHEDULE
 localparam integer PK_ADC_PERIOD = 16;  // cycles between ADC strobes
@@ -42,6 +45,7 @@ localparam integer PK_WORD_W = 24;  // one bank word as stored
 localparam integer PK_FFE_TAPS = 32;
 localparam integer PK_DFE_TAPS = 16;
 localparam integer PK_TAILS = 3;  // two first-order sections and the biquad
+localparam integer PK_POLES = 4;  // p1, p2, a1, a2
 localparam integer PK_FFE_CW = 18;  // datapath FFE coefficient S18F15
 localparam integer PK_FFE_CF = 15;
 localparam integer PK_FFE_WF = 21;  // stored FFE word S24F21
@@ -55,6 +59,7 @@ localparam integer PK_POLE_W = 24;  // pole word S24F22, stored as used
 localparam integer PK_POLE_F = 22;
 localparam integer PK_STATE_W = 32;  // tail state S32F16
 localparam integer PK_STATE_F = 16;
+localparam integer PK_TAIL_OUT_W = PK_STATE_W + 1;  // section output o, F16
 localparam integer PK_EC_TAPS = 96;  // per T/2 phase
 localparam integer PK_EC_CW = 16;  // echo coefficient S16F15
 localparam integer PK_EC_CF = 15;
@@ -117,4 +122,5 @@ localparam integer PK_SENS_F = 12;
 localparam integer PK_POLE_EXT = 8;  // extra pole fraction bits kept by the engine
 localparam integer PK_POLE_EXT_W = PK_WORD_W + PK_POLE_EXT;  // S32F30
 localparam integer PK_BANK_AW = 6;  // bank word index
+// verilator lint_on VARHIDDEN
 // verilator lint_on UNUSEDPARAM

@@ -1,8 +1,14 @@
 // Register offsets and fields of the APB slave.
 // Every module includes this file and uses only a part of it.
+// Modules with ANSI ports see these at compilation-unit scope, and a module
+// that includes the file again shadows them with the same values.
 // verilator lint_off UNUSEDPARAM
+// verilator lint_off VARHIDDEN
 
 localparam integer PK_APB_AW = 12;
+localparam integer PK_APB_DW = 32;  // data bus and register width
+localparam integer PK_APB_SW = PK_APB_DW / 8;  // write strobes
+localparam integer PK_APB_PROT_W = 3;
 
 // CONTROL AND STATUS
 localparam [11:0] PK_REG_BUILD = 12'h000;
@@ -224,4 +230,5 @@ localparam integer PK_FREEZE_THR_LSB = 0;
 localparam integer PK_FREEZE_THR_W = 12;
 localparam integer PK_FREEZE_HOLD_LSB = 16;
 localparam integer PK_FREEZE_HOLD_W = 12;
+// verilator lint_on VARHIDDEN
 // verilator lint_on UNUSEDPARAM
