@@ -8,10 +8,10 @@ Features not built yet
   coefficient window answers PSLVERR and CNT_SAT_EC never counts.
 * Timing recovery. Builds with TR_ENABLE = 1 stop at elaboration, so slips, the
   one-sided cubic rule and CNT_SLIP are not exercised. TR_CFG is plain storage.
-* IIR tail sections. The tail sum of the loop add is tied to zero. Tail gains,
-  poles and TAIL_CFG are stored, region-tested and applied at boundaries, but
-  nothing uses them. CNT_SAT_TAIL never counts and the tail-saturation
-  rollback cause does not exist.
+* IIR tail sections. The sections run inside pk_dfe and CNT_SAT_TAIL counts,
+  but their rollback request is not wired to pk_mon yet, so the
+  tail-saturation rollback cause does not exist at the top level. The
+  reference model has no tail sections, so no top-level test enables them.
 * Adaptation engine. P follows A, so adaptation proposals, projection and
   rejection of proposals, CNT_PROJECT, CNT_REJECT and CNT_SAT_ADAPT are not
   exercised. ADAPT_CFG, the gear tables and FREEZE are plain storage.
@@ -52,12 +52,14 @@ Design notes for review
 -----------------------
 
 * The lock port is the lock register ANDed with the restart and watchdog
-  state, and dec_strobe is its register ANDed with the inverted restart, so
-  that both fall in the first restart cycle. The specification calls lock a
-  registered level. Both ports can glitch inside a cycle when two of their
-  inputs change at one edge, and their clock-to-out runs through the restart
-  net. A registered form needs a "restart at the next edge" signal from the
-  register block and the sequencer.
+  state, so that it falls in the first restart cycle. The specification calls
+  lock a registered level. The port can glitch inside a cycle when two of its
+  inputs change at one edge, and its clock-to-out runs through the restart net.
+* dec_strobe and the DFE events are plain flops that look one cycle ahead at
+  restart. The top derives that look-ahead from a CTRL write in the access
+  phase only, so the one-cycle restart of CTRL.AUTO_RESTART is not foreseen,
+  and a decision due in that cycle would reach the port. The register block
+  and the sequencer are to provide the exact signal.
 * The reset synchronizer has no test-mode bypass, so scan cannot control the
   asynchronous resets.
 * pk_regs carries request registers that repeat the monitor's own pending
@@ -65,11 +67,10 @@ Design notes for review
   due for removal.
 * Port declarations mix the ANSI style with literal widths and the older style
   with named widths, and a few widths and state codes in pk_mon and the top are
-  literals.
+  literals. pk_dfe, its tail sections and the top have ANSI ports with named
+  widths, which see the shared constants at compilation-unit scope through
+  ``pk_unit.vh``.
 
-* The adder tree of the DFE feedback sum and the stages after fin run without
-  clock enables. The values are correct for every symbol, but the registers
-  toggle in every cycle. Power has not been estimated.
 * The FFE interpolant buffer is a 64-entry flop array with four read ports
   rather than a RAM behind a wrapper, because it needs four reads per cycle.
 * Post-synthesis timing closes with margin at both corners, but wire load,

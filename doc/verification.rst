@@ -73,7 +73,10 @@ Unit tests
    * - test_dfe
      - pk_dfe
      - all three modes with a PRBS reference, spacing 16, 32 and 48, masks,
-       tail sum, saturation of q, z and e, restarts in traffic
+       tail sections with poles inside, on and outside the stable region,
+       every start count, enables, SAT_LIMIT reached and not reached,
+       saturation of q, z and e, restarts in traffic, with and without the
+       biquad
    * - test_lc
      - pk_lc, pk_ec_bypass, pk_tr_bypass
      - AGC gears, freeze, gain writes, BLW timing rule, saturation, cursor

@@ -284,7 +284,8 @@ module pk_dfe #(
     input in_flight;
     reg [HIST_AW-1:0] index;
     begin
-      index = {{(HIST_AW - PK_TAIL_N_W) {1'b0}}, start_minus_one} + {{(HIST_AW - 1) {1'b0}}, ~in_flight};
+      index = {{(HIST_AW - PK_TAIL_N_W) {1'b0}}, start_minus_one}
+          + {{(HIST_AW - 1) {1'b0}}, ~in_flight};
       tail_level = history[index*PK_LEV_W+:PK_LEV_W];
     end
   endfunction
@@ -363,7 +364,9 @@ module pk_dfe #(
     end else begin : g_no_biquad
       // The biquad gain and coefficients read as zero in this build
       /* verilator lint_off UNUSEDSIGNAL */
-      wire dfe_biquad_unused = ^{bank_gain[2*PK_GAIN_CW+:PK_GAIN_CW], bank_pole[2*PK_POLE_W+:2*PK_POLE_W]};
+      wire dfe_biquad_unused = ^{
+        bank_gain[2*PK_GAIN_CW+:PK_GAIN_CW], bank_pole[2*PK_POLE_W+:2*PK_POLE_W]
+      };
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign dfe_sb            = {PK_STATE_W{1'b0}};

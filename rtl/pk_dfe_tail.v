@@ -94,7 +94,8 @@ module pk_dfe_tail (
   wire [UPD_W-1:0] tail_update = {tail_prod_s2[PROD_W-1], tail_prod_s2} + tail_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NEXT_W-1:0] tail_next = tail_update[UPD_W-1:PK_POLE_F];
-  wire tail_ovf = tail_next[NEXT_W-1:PK_STATE_W-1] != {(NEXT_W - PK_STATE_W + 1) {tail_next[NEXT_W-1]}};
+  wire tail_ovf =
+      tail_next[NEXT_W-1:PK_STATE_W-1] != {(NEXT_W - PK_STATE_W + 1) {tail_next[NEXT_W-1]}};
   wire [PK_STATE_W-1:0] tail_next_sat = tail_ovf ?
       {tail_next[NEXT_W-1], {(PK_STATE_W - 1) {~tail_next[NEXT_W-1]}}} : tail_next[PK_STATE_W-1:0];
 

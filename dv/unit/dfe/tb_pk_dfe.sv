@@ -1112,10 +1112,10 @@ module tb_pk_dfe #(
     $display("coverage: symbols not computed %0d", cov_uncomputed);
     $display("coverage: tail sections on %0d/%0d/%0d, at 16-cycle spacing %0d, poles outside %0d",
              cov_tail_on[0], cov_tail_on[1], cov_tail_on[2], cov_tail_short, cov_tail_outside);
-    $display(
-        "coverage: tail saturation %0d (watch off %0d), clears %0d/%0d/%0d (limit 1: %0d), runs below the limit %0d",
-        cov_tail_sat, cov_tail_sat_watch_off, cov_tail_clear[0], cov_tail_clear[1],
-        cov_tail_clear[2], cov_tail_clear_first, cov_tail_run_broken);
+    $display("coverage: tail saturation %0d (watch off %0d), runs below the limit %0d",
+             cov_tail_sat, cov_tail_sat_watch_off, cov_tail_run_broken);
+    $display("coverage: tail clears %0d/%0d/%0d, at limit 1 %0d", cov_tail_clear[0],
+             cov_tail_clear[1], cov_tail_clear[2], cov_tail_clear_first);
     $display("coverage: restarts with tails on %0d, tail checks %0d, decisions %0d",
              cov_tail_restart_busy, n_tail, n_dec);
     require("BLIND symbols", cov_mode[0], 1000);

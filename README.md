@@ -27,8 +27,9 @@ APB4 ◄─► pk_regs (shadow bank S) ◄─► pk_mon (banks A, P, C, G) ─�
   with a programmable leak.
 - 32-tap T/2 FFE on four time-shared multipliers, taps addressed by
   interpolant number, with only tap 0 and the final sum after the newest sample.
-- 16-tap DFE that closes its loop on a PAM-8 level select and one add, with the
-  tail sum as an input of the loop, slicer, soft value and error.
+- 16-tap DFE that closes its loop on a PAM-8 level select and one add, with two
+  first-order IIR tail sections and an optional biquad, slicer, soft value and
+  error.
 - Bank manager with active, pending, candidate and last-good banks, exact
   integer region test, APB commit and capture at symbol boundaries, snapshots
   and rollback.
@@ -39,9 +40,8 @@ APB4 ◄─► pk_regs (shadow bank S) ◄─► pk_mon (banks A, P, C, G) ─�
   a C header in `sw/include/pk_dfe_regs.h`.
 
 Shipped builds are `EC_ENABLE = 0`, `TR_ENABLE = 0`, with `BIQUAD_ENABLE` 0
-or 1. The echo canceller, timing recovery, the IIR tail sections and the
-adaptation engine are specified but not built, and builds that ask for them
-stop at elaboration. The known issues list the rest.
+or 1. The echo canceller, timing recovery and the adaptation engine are
+specified but not built, and builds that ask for them stop at elaboration. The known issues list the rest.
 
 ## Layout
 
