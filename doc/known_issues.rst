@@ -33,7 +33,7 @@ Targets not measured
 Verification gaps
 -----------------
 
-* Twelve of the thirty mutant rows belong to the units above and are not drawn
+* Nine of the thirty mutant rows belong to the units above and are not drawn
   yet.
 * The exact cycle of an rmax change, of an automatic restart and of the AGC
   freeze on the sample that enters DATA or FAIL is checked only coarsely by the

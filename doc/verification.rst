@@ -147,10 +147,11 @@ draws lines of a unit's RTL with ``shuf`` on a fixed seed, and
 copy of the tree and runs the row's test. A build error or a time-out is
 counted as not run, never as a kill.
 
-Each unit gets three of the thirty rows. Eighteen rows are drawn for the units
-that are built, nine in control logic and nine in data paths. The echo
-canceller, timing recovery, tail sections and adaptation engine draw their
-twelve rows when their own tests first pass. One register row (M09, an
+Each unit gets three of the thirty rows. Eighteen rows were drawn for the
+first six units, nine in control logic and nine in data paths. The tail
+sections drew theirs (M20 to M22, two in control logic and one in a data path)
+when their unit test first passed. The echo canceller, timing recovery and
+adaptation engine draw their nine rows when their own tests first pass. One register row (M09, an
 ``always @(*)`` sensitivity list) left the table because it did not build,
 and its replacement was drawn by the same script.
 

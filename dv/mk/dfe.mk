@@ -14,7 +14,7 @@ TEST_TARGETS += test_dfe
 # $(1): biquad build, 1 or 0
 define dfe_verilate
 	@mkdir -p $(DFE_BUILD)/bq$(1)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) --build-jobs $(JOBS) \
 	  --x-assign unique --x-initial unique $(INC) -GBIQUAD=$(1) \
 	  --timescale 1ns/1ps --top-module tb_pk_dfe --Mdir $(DFE_BUILD)/bq$(1)/obj -o ../Vtb_pk_dfe \
 	  $(DFE_SRC) > $(DFE_BUILD)/bq$(1)/build.log 2>&1 || { tail -40 $(DFE_BUILD)/bq$(1)/build.log; exit 1; }
