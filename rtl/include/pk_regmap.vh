@@ -1,5 +1,7 @@
 // Register offsets and fields of the APB slave.
 // Every module includes this file and uses only a part of it.
+// Modules with ANSI ports see these at compilation-unit scope, and a module
+// that includes the file again shadows them with the same values.
 // verilator lint_off UNUSEDPARAM
 // Files with ANSI ports include this at file scope, others inside the module, which hides it.
 // verilator lint_off VARHIDDEN
@@ -7,6 +9,10 @@
 localparam integer PK_APB_AW = 12;
 localparam integer PK_REG_W = 32;  // APB data and whole-register width
 localparam integer PK_APB_STRB_W = 4;
+// verilator lint_off VARHIDDEN
+
+localparam integer PK_APB_DW = 32;  // data bus and register width
+localparam integer PK_APB_SW = PK_APB_DW / 8;  // write strobes
 localparam integer PK_APB_PROT_W = 3;
 
 // CONTROL AND STATUS
