@@ -14,7 +14,9 @@ module pk_ffe (
     ffe_valid,
     ffe_y,
     ffe_num,
-    ffe_sat_evt
+    ffe_sat_evt,
+    adapt_ffe_rd_num,
+    ffe_adapt_rd_data
 );
 
   `include "pk_defs.vh"
@@ -55,6 +57,8 @@ module pk_ffe (
   output reg [PK_LOOP_W-1:0] ffe_y;
   output reg [PK_NUM_W-1:0] ffe_num;
   output reg ffe_sat_evt;
+  input wire [FFE_LANES*PK_NUM_W-1:0] adapt_ffe_rd_num;
+  output reg [FFE_LANES*PK_SMP_W-1:0] ffe_adapt_rd_data;
 
   // INTERPOLANT BUFFER
   reg [PK_SMP_W-1:0] ffe_buf_mem[0:FFE_BUF_DEPTH-1];
@@ -76,6 +80,18 @@ module pk_ffe (
       ffe_buf_vld <= {FFE_BUF_DEPTH{1'b0}};
     end else if (tr_ip_valid) begin
       ffe_buf_vld[ffe_buf_wr_idx] <= 1'b1;
+    end
+  end
+
+  // ADAPTATION READ PORT
+  // One cycle of latency and no write bypass: the engine reads interpolants
+  // that were written long before.
+  integer rd_lane;
+  always @(posedge clk) begin
+    for (rd_lane = 0; rd_lane < FFE_LANES; rd_lane = rd_lane + 1) begin
+      ffe_adapt_rd_data[rd_lane*PK_SMP_W+:PK_SMP_W] <=
+          ffe_buf_vld[adapt_ffe_rd_num[rd_lane*PK_NUM_W+:FFE_BUF_AW]] ?
+          ffe_buf_mem[adapt_ffe_rd_num[rd_lane*PK_NUM_W+:FFE_BUF_AW]] : {PK_SMP_W{1'b0}};
     end
   end
 

@@ -117,4 +117,15 @@ localparam integer PK_SENS_F = 12;
 localparam integer PK_POLE_EXT = 8;  // extra pole fraction bits kept by the engine
 localparam integer PK_POLE_EXT_W = PK_WORD_W + PK_POLE_EXT;  // S32F30
 localparam integer PK_BANK_AW = 6;  // bank word index
+localparam integer PK_ADAPT_KIND_W = 2;  // word group of an update lane slot
+localparam [1:0] PK_ADAPT_KIND_FFE = 2'd0;
+localparam [1:0] PK_ADAPT_KIND_DFE = 2'd1;
+localparam [1:0] PK_ADAPT_KIND_GAIN = 2'd2;
+localparam [1:0] PK_ADAPT_KIND_POLE = 2'd3;
+localparam integer PK_ADAPT_FFE_LSH = 3;  // e * v * 2^3
+localparam integer PK_ADAPT_DFE_LSH = 14;  // e * D * 2^14
+localparam integer PK_ADAPT_POLE_LSH = 10;  // e * h * 2^10
+localparam integer PK_ADAPT_SENS_RSH = 22;  // pole times sensitivity
+localparam integer PK_ADAPT_GRAD_RSH = 17;  // gain times sensitivity
+localparam integer PK_ADAPT_STATE_RSH = 4;  // tail state S32F16 to S32F12
 // verilator lint_on UNUSEDPARAM

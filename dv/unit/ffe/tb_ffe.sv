@@ -79,7 +79,9 @@ module tb_ffe;
       .ffe_valid  (ffe_valid),
       .ffe_y      (ffe_y),
       .ffe_num    (ffe_num),
-      .ffe_sat_evt(ffe_sat_evt)
+      .ffe_sat_evt(ffe_sat_evt),
+      .adapt_ffe_rd_num ('0),
+      .ffe_adapt_rd_data()
   );
 
   bind pk_ffe pk_ffe_chk u_ffe_chk (
