@@ -643,7 +643,6 @@ module pk_adapt #(
       reg issue_s0;
       reg [PK_ADAPT_KIND_W-1:0] kind_s0;
       reg [PK_BANK_AW-1:0] idx_s0;
-      reg [PK_GEAR_SH_W-1:0] sh_s0;
       reg [S_W-1:0] m_s0;
       reg [PK_WORD_W-1:0] base_w_s3;
       reg [X_EXT-1:0] base_x_s3;
@@ -662,7 +661,6 @@ module pk_adapt #(
         issue_s0 = 1'b0;
         kind_s0 = PK_ADAPT_KIND_FFE;
         idx_s0 = {PK_BANK_AW{1'b0}};
-        sh_s0 = {PK_GEAR_SH_W{1'b0}};
         m_s0 = {S_W{1'b0}};
         value = {PK_SMP_W{1'b0}};
         level = {PK_LEV_W{1'b0}};
@@ -674,22 +672,18 @@ module pk_adapt #(
             kind_s0 = word_kind(issue_word);
             case (word_kind(issue_word))
               PK_ADAPT_KIND_FFE: begin
-                sh_s0 = dec_sh_ffe_q;
                 value = ffe_adapt_rd_data[(lane%RD_LANES)*PK_SMP_W+:PK_SMP_W];
                 m_s0  = {{(S_W - PK_SMP_W) {value[PK_SMP_W-1]}}, value};
               end
               PK_ADAPT_KIND_DFE: begin
-                sh_s0 = dec_sh_dfe_q;
                 level = hist_q[(issue_word-PK_BK_DFE+1)*PK_LEV_W+:PK_LEV_W];
                 m_s0  = {{(S_W - PK_LEV_W) {level[PK_LEV_W-1]}}, level};
               end
               PK_ADAPT_KIND_GAIN: begin
-                sh_s0 = dec_sh_gain_q;
                 m_s0 = tail_state_st[upd_tag*TAIL_ST_W+(issue_word-PK_BK_GAIN)*PK_STATE_W+:
                     PK_STATE_W];
               end
               default: begin
-                sh_s0 = dec_sh_pole_q;
                 m_s0  = sens_h[(issue_word-PK_BK_P1)*S_W+:S_W];
               end
             endcase
@@ -730,8 +724,11 @@ module pk_adapt #(
           .lane_issue    (issue_s0),
           .lane_kind_s0  (kind_s0),
           .lane_idx_s0   (idx_s0),
-          .lane_sh_s0    (sh_s0),
           .lane_m_s0     (m_s0),
+          .lane_sh_ffe   (dec_sh_ffe_q),
+          .lane_sh_dfe   (dec_sh_dfe_q),
+          .lane_sh_gain  (dec_sh_gain_q),
+          .lane_sh_pole  (dec_sh_pole_q),
           .lane_e        (dec_e_q),
           .lane_base_w_s3(base_w_s3),
           .lane_base_x_s3(base_x_s3),

@@ -6,8 +6,11 @@ module pk_adapt_lane (
     lane_issue,
     lane_kind_s0,
     lane_idx_s0,
-    lane_sh_s0,
     lane_m_s0,
+    lane_sh_ffe,
+    lane_sh_dfe,
+    lane_sh_gain,
+    lane_sh_pole,
     lane_e,
     lane_base_w_s3,
     lane_base_x_s3,
@@ -56,8 +59,11 @@ module pk_adapt_lane (
   input wire lane_issue;
   input wire [PK_ADAPT_KIND_W-1:0] lane_kind_s0;
   input wire [PK_BANK_AW-1:0] lane_idx_s0;
-  input wire [SH_W-1:0] lane_sh_s0;
   input wire [M_W-1:0] lane_m_s0;
+  input wire [SH_W-1:0] lane_sh_ffe;  // step shifts, read in stage 1
+  input wire [SH_W-1:0] lane_sh_dfe;
+  input wire [SH_W-1:0] lane_sh_gain;
+  input wire [SH_W-1:0] lane_sh_pole;
   input wire [PK_ERR_W-1:0] lane_e;
   input wire [PK_WORD_W-1:0] lane_base_w_s3;
   input wire [X_EXT-1:0] lane_base_x_s3;
@@ -69,7 +75,10 @@ module pk_adapt_lane (
   output reg lane_wr_sat;
 
   // SLOT CONTROL
-  reg [R_W-1:0] lane_r_off_s0;
+  // The step shift is read in stage 1 with the error, because both belong to
+  // a decision that can arrive in the cycle of slot 0.
+  reg [R_W-1:0] lane_r_off_s1;
+  reg [SH_W-1:0] lane_sh_s1;
   reg lane_vld_s1;
   reg lane_vld_s2;
   reg lane_vld_s3;
@@ -82,17 +91,28 @@ module pk_adapt_lane (
   reg [PK_BANK_AW-1:0] lane_idx_s2;
   reg [PK_BANK_AW-1:0] lane_idx_s3;
   reg [PK_BANK_AW-1:0] lane_idx_s4;
-  reg [R_W-1:0] lane_r_s1;
   reg [R_W-1:0] lane_r_s2;
   reg [R_W-1:0] lane_r_s3;
   reg [M_W-1:0] lane_m_s1;
 
   always @* begin
-    case (lane_kind_s0)
-      PK_ADAPT_KIND_FFE: lane_r_off_s0 = R_FFE;
-      PK_ADAPT_KIND_DFE: lane_r_off_s0 = R_DFE;
-      PK_ADAPT_KIND_GAIN: lane_r_off_s0 = R_GAIN;
-      default: lane_r_off_s0 = R_POLE;
+    case (lane_kind_s1)
+      PK_ADAPT_KIND_FFE: begin
+        lane_r_off_s1 = R_FFE;
+        lane_sh_s1 = lane_sh_ffe;
+      end
+      PK_ADAPT_KIND_DFE: begin
+        lane_r_off_s1 = R_DFE;
+        lane_sh_s1 = lane_sh_dfe;
+      end
+      PK_ADAPT_KIND_GAIN: begin
+        lane_r_off_s1 = R_GAIN;
+        lane_sh_s1 = lane_sh_gain;
+      end
+      default: begin
+        lane_r_off_s1 = R_POLE;
+        lane_sh_s1 = lane_sh_pole;
+      end
     endcase
   end
 
@@ -124,8 +144,7 @@ module pk_adapt_lane (
     lane_idx_s2  <= lane_idx_s1;
     lane_idx_s3  <= lane_idx_s2;
     lane_idx_s4  <= lane_idx_s3;
-    lane_r_s1    <= {{(R_W - SH_W) {1'b0}}, lane_sh_s0} + lane_r_off_s0;
-    lane_r_s2    <= lane_r_s1;
+    lane_r_s2    <= {{(R_W - SH_W) {1'b0}}, lane_sh_s1} + lane_r_off_s1;
     lane_r_s3    <= lane_r_s2;
     lane_m_s1    <= lane_m_s0;
   end
