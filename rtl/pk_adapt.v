@@ -127,7 +127,7 @@ module pk_adapt #(
   // cycles the interpolant port serves them, then DFE taps 1 to 4. Lanes 4
   // and 5 take the gains and the other DFE taps. Poles come first, so the
   // monitor sees them early.
-  function integer slot_word;
+  function automatic integer slot_word;
     input integer lane;
     input integer slot;
     begin
@@ -147,7 +147,7 @@ module pk_adapt #(
     end
   endfunction
 
-  function [PK_ADAPT_KIND_W-1:0] word_kind;
+  function automatic [PK_ADAPT_KIND_W-1:0] word_kind;
     input integer word;
     begin
       if (word < PK_BK_DFE) word_kind = PK_ADAPT_KIND_FFE;
@@ -176,9 +176,9 @@ module pk_adapt #(
   wire bnd_prop_take;
   wire bnd_a_reload;
 
-  assign bnd_rb_land = win_bnd & mon_bnd & mon_rb_land;
+  assign bnd_rb_land   = win_bnd & mon_bnd & mon_rb_land;
   assign bnd_prop_take = win_bnd & mon_bnd & mon_prop_take;
-  assign bnd_a_reload = win_bnd & mon_bnd & mon_a_reload;
+  assign bnd_a_reload  = win_bnd & mon_bnd & mon_a_reload;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,7 +247,7 @@ module pk_adapt #(
       tail_clear_st <= {(2 * PK_TAILS) {1'b0}};
     end else if (dfe_tail_valid) begin
       tail_state_st[tail_tag*TAIL_ST_W+:TAIL_ST_W] <= dfe_tail_state;
-      tail_clear_st[tail_tag*PK_TAILS+:PK_TAILS] <= dfe_tail_clear;
+      tail_clear_st[tail_tag*PK_TAILS+:PK_TAILS]   <= dfe_tail_clear;
     end
   end
 
@@ -463,16 +463,16 @@ module pk_adapt #(
   wire [PH_W-1:0] upd_ph;
   wire upd_skip;
 
-  assign upd_act = win_bnd | upd_act_q;
-  assign upd_ph = win_bnd ? {PH_W{1'b0}} : upd_ph_q;
-  assign upd_tag = win_bnd ? win_new_tag : upd_tag_q;
+  assign upd_act  = win_bnd | upd_act_q;
+  assign upd_ph   = win_bnd ? {PH_W{1'b0}} : upd_ph_q;
+  assign upd_tag  = win_bnd ? win_new_tag : upd_tag_q;
   assign upd_skip = upd_skip_q | (upd_act & (upd_ph == PH_SLIP) & tr_sym_pre);
 
   // Phase numbers for the slot table loops
   wire [31:0] upd_ph_int;
   wire [31:0] upd_ph_q_int;
 
-  assign upd_ph_int = {{(32 - PH_W) {1'b0}}, upd_ph};
+  assign upd_ph_int   = {{(32 - PH_W) {1'b0}}, upd_ph};
   assign upd_ph_q_int = {{(32 - PH_W) {1'b0}}, upd_ph_q};
 
   always @(posedge clk or negedge rst_n) begin
@@ -668,9 +668,11 @@ module pk_adapt #(
           issue_word = slot_word(lane, issue_slot);
           if (issue_word >= 0 && upd_act && upd_ph_int == issue_slot) begin
             issue_s0 = 1'b1;
-            idx_s0 = issue_word[PK_BANK_AW-1:0];
-            kind_s0 = word_kind(issue_word);
-            case (word_kind(issue_word))
+            idx_s0   = issue_word[PK_BANK_AW-1:0];
+            kind_s0  = word_kind(issue_word);
+            case (word_kind(
+                issue_word
+            ))
               PK_ADAPT_KIND_FFE: begin
                 value = ffe_adapt_rd_data[(lane%RD_LANES)*PK_SMP_W+:PK_SMP_W];
                 m_s0  = {{(S_W - PK_SMP_W) {value[PK_SMP_W-1]}}, value};
@@ -684,7 +686,7 @@ module pk_adapt #(
                     PK_STATE_W];
               end
               default: begin
-                m_s0  = sens_h[(issue_word-PK_BK_P1)*S_W+:S_W];
+                m_s0 = sens_h[(issue_word-PK_BK_P1)*S_W+:S_W];
               end
             endcase
           end

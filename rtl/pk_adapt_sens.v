@@ -136,8 +136,8 @@ module pk_adapt_sens #(
 
   // RECURSION PRODUCTS
   // p1 sigma1, p2 sigma2, a1 alpha1 and a2 alpha2 issue on four cycles in a row.
-  reg [P_W-1:0] sens_mp_a_s1;
-  reg [S_W-1:0] sens_mp_b_s1;
+  reg  [ P_W-1:0] sens_mp_a_s1;
+  reg  [ S_W-1:0] sens_mp_b_s1;
   wire [MP_W-1:0] sens_mp_s3;
 
   always @(posedge clk) begin
@@ -246,8 +246,8 @@ module pk_adapt_sens #(
   end
 
   // GRADIENT PRODUCTS
-  reg [G_W-1:0] sens_mg_a_s1;
-  reg [S_W-1:0] sens_mg_b_s1;
+  reg  [ G_W-1:0] sens_mg_a_s1;
+  reg  [ S_W-1:0] sens_mg_b_s1;
   wire [MG_W-1:0] sens_mg_s3;
 
   always @(posedge clk) begin
@@ -338,11 +338,11 @@ module pk_adapt_sens #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sens_h_st <= {(2 * FACTORS * S_W) {1'b0}};
-      sens_sat_st  <= 2'b00;
+      sens_h_st   <= {(2 * FACTORS * S_W) {1'b0}};
+      sens_sat_st <= 2'b00;
     end else if (dp_restart) begin
-      sens_h_st <= {(2 * FACTORS * S_W) {1'b0}};
-      sens_sat_st  <= 2'b00;
+      sens_h_st   <= {(2 * FACTORS * S_W) {1'b0}};
+      sens_sat_st <= 2'b00;
     end else if (sens_start) begin
       sens_sat_st[sens_tag] <= 1'b0;
     end else if (sens_act_q) begin

@@ -6,6 +6,10 @@ rtl/pk_ec_bypass.v
 rtl/pk_lc.v
 rtl/pk_tr_bypass.v
 rtl/pk_ffe.v
+rtl/pk_adapt_mul.v
+rtl/pk_adapt_lane.v
+rtl/pk_adapt_sens.v
+rtl/pk_adapt.v
 rtl/pk_dfe.v
 rtl/pk_mon_region.v
 rtl/pk_mon_recip.v

@@ -75,6 +75,22 @@ module pk_dfe_top #(
   wire [             PK_LEV_W-1:0] dfe_fb_level;
   wire                             dfe_sat_evt;
   wire [            PK_LOOP_W-1:0] tail_sum;
+  wire [           4*PK_NUM_W-1:0] adapt_ffe_rd_num;
+  wire [           4*PK_SMP_W-1:0] ffe_adapt_rd_data;
+
+  // ADAPTATION
+  wire                             dfe_tail_valid;
+  wire [  PK_TAILS*PK_STATE_W-1:0] dfe_tail_state;
+  wire [             PK_TAILS-1:0] dfe_tail_clear;
+  wire                             mon_bnd;
+  wire                             mon_rb_land;
+  wire                             mon_prop_take;
+  wire                             mon_a_reload;
+  wire [                      5:0] adapt_wr_en;
+  wire [         6*PK_BANK_AW-1:0] adapt_wr_idx;
+  wire [          6*PK_WORD_W-1:0] adapt_wr_data;
+  wire                             adapt_prop;
+  wire                             adapt_sat_evt;
 
   // COEFFICIENTS AND LIVE CONFIGURATION
   wire [            PK_BANK_W-1:0] mon_bank_a;
@@ -126,6 +142,13 @@ module pk_dfe_top #(
   wire [                     19:0] regs_agc_len;
   wire [                     31:0] regs_train_cfg;
   wire [                 5*24-1:0] regs_budget;
+  wire [                     31:0] regs_adapt_cfg;
+  wire [                     31:0] regs_gear_ffe;
+  wire [                     31:0] regs_gear_dfe;
+  wire [                     31:0] regs_gear_gain;
+  wire [                     31:0] regs_gear_pole;
+  wire [                     31:0] regs_gear_len;
+  wire [                     31:0] regs_freeze;
 
   // SEQUENCER
   wire                             dp_restart;
@@ -263,21 +286,23 @@ module pk_dfe_top #(
   endgenerate
 
   pk_ffe u_ffe (
-      .clk        (clk),
-      .rst_n      (rst_n_sync),
-      .dp_restart (dp_restart),
-      .tr_ip_valid(tr_ip_valid),
-      .tr_ip_value(tr_ip_value),
-      .tr_ip_num  (tr_ip_num),
-      .tr_sym_pre (tr_sym_pre),
-      .tr_sym_fin (tr_sym_fin),
-      .tr_sym_num (tr_sym_num),
-      .cfg_mask   (mon_ffe_mask),
-      .bank_coef  (ffe_coef),
-      .ffe_valid  (ffe_valid),
-      .ffe_y      (ffe_y),
-      .ffe_num    (ffe_num),
-      .ffe_sat_evt(ffe_sat_evt)
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .dp_restart       (dp_restart),
+      .tr_ip_valid      (tr_ip_valid),
+      .tr_ip_value      (tr_ip_value),
+      .tr_ip_num        (tr_ip_num),
+      .tr_sym_pre       (tr_sym_pre),
+      .tr_sym_fin       (tr_sym_fin),
+      .tr_sym_num       (tr_sym_num),
+      .cfg_mask         (mon_ffe_mask),
+      .bank_coef        (ffe_coef),
+      .ffe_valid        (ffe_valid),
+      .ffe_y            (ffe_y),
+      .ffe_num          (ffe_num),
+      .ffe_sat_evt      (ffe_sat_evt),
+      .adapt_ffe_rd_num (adapt_ffe_rd_num),
+      .ffe_adapt_rd_data(ffe_adapt_rd_data)
   );
 
   // Tail sections join in a later release; their sum enters the loop add.
@@ -305,6 +330,60 @@ module pk_dfe_top #(
       .dfe_z_loop  (dfe_z_loop),
       .dfe_fb_level(dfe_fb_level),
       .dfe_sat_evt (dfe_sat_evt)
+  );
+
+  // The tail states and the monitor's boundary outcomes are not yet driven in
+  // this build, so the engine runs its sensitivities from zero and proposes
+  // into P without a monitor that reads it.
+  assign dfe_tail_valid = 1'b0;
+  assign dfe_tail_state = {(PK_TAILS * PK_STATE_W) {1'b0}};
+  assign dfe_tail_clear = {PK_TAILS{1'b0}};
+  assign mon_bnd = 1'b0;
+  assign mon_rb_land = 1'b0;
+  assign mon_prop_take = 1'b0;
+  assign mon_a_reload = 1'b0;
+
+  pk_adapt #(
+      .TR_ENABLE    (TR_ENABLE),
+      .BIQUAD_ENABLE(BIQUAD_ENABLE)
+  ) u_adapt (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .dp_restart       (dp_restart),
+      .tr_sym_pre       (tr_sym_pre),
+      .ffe_valid        (ffe_valid),
+      .ffe_num          (ffe_num),
+      .seq_state        (seq_state),
+      .dec_strobe       (dec_strobe),
+      .dec_error        (dec_error),
+      .dfe_fb_level     (dfe_fb_level),
+      .dfe_tail_valid   (dfe_tail_valid),
+      .dfe_tail_state   (dfe_tail_state),
+      .dfe_tail_clear   (dfe_tail_clear),
+      .mon_bank_a       (mon_bank_a),
+      .mon_ffe_mask     (mon_ffe_mask),
+      .mon_dfe_mask     (mon_dfe_mask),
+      .mon_tail_cfg     (mon_tail_cfg),
+      .mon_bnd          (mon_bnd),
+      .mon_rb_land      (mon_rb_land),
+      .mon_prop_take    (mon_prop_take),
+      .mon_a_reload     (mon_a_reload),
+      .cfg_adapt_en     (regs_ctrl[PK_CTRL_ADAPT_EN]),
+      .cfg_adapt        (regs_adapt_cfg),
+      .cfg_gear_ffe     (regs_gear_ffe[PK_GEARS*PK_GEAR_SH_W-1:0]),
+      .cfg_gear_dfe     (regs_gear_dfe[PK_GEARS*PK_GEAR_SH_W-1:0]),
+      .cfg_gear_gain    (regs_gear_gain[PK_GEARS*PK_GEAR_SH_W-1:0]),
+      .cfg_gear_pole    (regs_gear_pole[PK_GEARS*PK_GEAR_SH_W-1:0]),
+      .cfg_gear_len     (regs_gear_len[3*PK_GEAR_LEN_W-1:0]),
+      .cfg_freeze       (regs_freeze),
+      .cfg_cursor       (regs_cursor),
+      .adapt_ffe_rd_num (adapt_ffe_rd_num),
+      .ffe_adapt_rd_data(ffe_adapt_rd_data),
+      .adapt_wr_en      (adapt_wr_en),
+      .adapt_wr_idx     (adapt_wr_idx),
+      .adapt_wr_data    (adapt_wr_data),
+      .adapt_prop       (adapt_prop),
+      .adapt_sat_evt    (adapt_sat_evt)
   );
 
   pk_mon #(
@@ -439,6 +518,13 @@ module pk_dfe_top #(
       .regs_agc_len       (regs_agc_len),
       .regs_train_cfg     (regs_train_cfg),
       .regs_budget        (regs_budget),
+      .regs_adapt_cfg     (regs_adapt_cfg),
+      .regs_gear_ffe      (regs_gear_ffe),
+      .regs_gear_dfe      (regs_gear_dfe),
+      .regs_gear_gain     (regs_gear_gain),
+      .regs_gear_pole     (regs_gear_pole),
+      .regs_gear_len      (regs_gear_len),
+      .regs_freeze        (regs_freeze),
       .mon_bank_a         (mon_bank_a),
       .mon_rmax           (mon_rmax),
       .mon_commit_pend    (mon_commit_pend),
@@ -472,7 +558,7 @@ module pk_dfe_top #(
       .evt_sat_tail       (1'b0),
       .evt_sat_ec         (ec_sat_evt),
       .evt_sat_tr         (tr_sat_evt),
-      .evt_sat_adapt      (1'b0),
+      .evt_sat_adapt      (adapt_sat_evt),
       .evt_project        (1'b0),
       .evt_reject         (1'b0),
       .evt_slip           (tr_slip_evt),

@@ -45,6 +45,13 @@ module pk_regs #(
     regs_agc_len,
     regs_train_cfg,
     regs_budget,
+    regs_adapt_cfg,
+    regs_gear_ffe,
+    regs_gear_dfe,
+    regs_gear_gain,
+    regs_gear_pole,
+    regs_gear_len,
+    regs_freeze,
     mon_bank_a,
     mon_rmax,
     mon_commit_pend,
@@ -169,6 +176,13 @@ module pk_regs #(
   output wire [AGC_LEN_W-1:0] regs_agc_len;
   output wire [DATA_W-1:0] regs_train_cfg;
   output wire [BUDGETS*BUDGET_W-1:0] regs_budget;
+  output wire [DATA_W-1:0] regs_adapt_cfg;
+  output wire [DATA_W-1:0] regs_gear_ffe;
+  output wire [DATA_W-1:0] regs_gear_dfe;
+  output wire [DATA_W-1:0] regs_gear_gain;
+  output wire [DATA_W-1:0] regs_gear_pole;
+  output wire [DATA_W-1:0] regs_gear_len;
+  output wire [DATA_W-1:0] regs_freeze;
 
   // MONITOR
   input wire [PK_BANK_W-1:0] mon_bank_a;
@@ -724,5 +738,12 @@ module pk_regs #(
     regs_budget_blind_q,
     regs_budget_agc_q
   };
+  assign regs_adapt_cfg = regs_adapt_cfg_q;
+  assign regs_gear_ffe = regs_gear_ffe_q;
+  assign regs_gear_dfe = regs_gear_dfe_q;
+  assign regs_gear_gain = regs_gear_gain_q;
+  assign regs_gear_pole = regs_gear_pole_q;
+  assign regs_gear_len = regs_gear_len_q;
+  assign regs_freeze = regs_freeze_q;
 
 endmodule

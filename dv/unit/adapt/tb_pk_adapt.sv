@@ -845,7 +845,8 @@ module tb_pk_adapt #(
       if (exp_upd[word]) any = 1'b1;
     end
     for (int g = 0; g < 4; g++) if (sym_group[k][g]) cov_group[g]++;
-    skip = sym_spacing[k+1] == 16;
+    // only a window k + 2 that really opens 16 cycles after window k + 1 skips the update
+    skip = sym_spacing[k+1] == 16 && ph_done < ph_syms && nk < MAXK - 2;
     exp_writes = any && !sym_frozen[k] && !sym_drop[k];
     exp_make = exp_writes && !skip;
     if (any && skip && !sym_frozen[k] && !sym_drop[k]) cov_skip++;
@@ -1164,7 +1165,9 @@ module tb_pk_adapt #(
     end
     if (adapt_prop) begin
       if (!exp_active || !exp_make) begin
-        fail("unexpected proposal");
+        fail($sformatf("unexpected proposal (symbol %0d, active %0d, writes %0d, frozen %0d, drop %0d, spacing %0d)",
+                       exp_k, exp_active, exp_writes, sym_frozen[exp_k], sym_drop[exp_k],
+                       sym_spacing[exp_k+1]));
       end else if (exp_prop_seen) begin
         fail("second proposal");
       end else if (cyc < exp_b + PROP_FIRST || cyc > exp_b + PROP_LAST) begin
