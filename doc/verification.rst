@@ -78,6 +78,16 @@ Unit tests
      - pk_lc, pk_ec_bypass, pk_tr_bypass
      - AGC gears, freeze, gain writes, BLW timing rule, saturation, cursor
        emission rule, restarts
+   * - test_adapt
+     - pk_adapt, the pk_ffe read port
+     - every group in every sequencer state, gear changes, start counts,
+       freeze and hold, slips at 16 and 48-cycle spacing, rollback drops and
+       sensitivity clears, section clears, takes, projections, rejects,
+       commits and rmax changes with the extra pole bits kept or cleared,
+       saturation of words, E, sigma, alpha and h, the biquad at a repeated
+       root and splitting again, restarts and a reset in mid-update, in the
+       builds TR_ENABLE/BIQUAD_ENABLE 0/1, 0/0 and 1/1 against a per-symbol
+       model in the testbench
    * - test_mon
      - pk_mon
      - commits on every edge of the region, captures, snapshots, rollbacks by
