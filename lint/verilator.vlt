@@ -1,6 +1,7 @@
 `verilator_config
 
 // Signals that only the echo canceller and timing recovery read, in builds without them
+// Signals kept for the tail sections, timing recovery and the monitor's proposal port, which read them in later builds
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*dfe_z_loop*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*seq_tx_valid_s1*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*seq_tx_level_s1*"
@@ -16,6 +17,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*dfe_tail_valid*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*dfe_tail_state*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*dfe_tail_clear*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*dfe_tail_rb_req*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*adapt_wr_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*adapt_prop*"
 
 // Whole-register buses carry reserved bits that no unit reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_agc_gear*"

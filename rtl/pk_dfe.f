@@ -8,6 +8,10 @@ rtl/pk_tr_bypass.v
 rtl/pk_ffe.v
 rtl/pk_dfe_tail.v
 rtl/pk_dfe_biquad.v
+rtl/pk_adapt_mul.v
+rtl/pk_adapt_lane.v
+rtl/pk_adapt_sens.v
+rtl/pk_adapt.v
 rtl/pk_dfe.v
 rtl/pk_mon_region.v
 rtl/pk_mon_recip.v
