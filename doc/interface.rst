@@ -175,6 +175,10 @@ class, and sets EVENT.SAT.
      - S16F14
      - residual conversion
      - CNT_SAT_EC
+   * - echo coefficient h
+     - S16F15
+     - coefficient update
+     - CNT_SAT_EC
    * - AGC gain integrator
      - U24F16
      - integrator update
@@ -609,23 +613,136 @@ Echo canceller
 Without the echo canceller (EC_ENABLE = 0) the residual is r = x * 8, the ADC
 sample moved to S16F14, one register later.
 
-With it, the canceller holds 192 coefficients h[phase][j], S16F15, 96 per T/2
-phase (phase 0 for even ADC sample numbers, counted like interpolants). Let
-t(i) be the transmit level of transmit symbol i (0 for a missing one) and i_m
-the newest transmit symbol taken at least 2 cycles before the strobe of ADC
-sample m. The estimate and residual of sample m are
+With it, the canceller holds 192 coefficients h[p][j], S16F15, 96 taps j for
+each T/2 phase p. ADC samples are numbered m = 0, 1, ... from the first sample
+after reset or restart, and transmit symbols i = 0, 1, ... in the same way,
+both counting the missing ones that the strobe supervisor inserts. Sample m
+has phase p = m mod 2. We write a_m for the cycle of the ADC strobe of sample m
+and b_i for the cycle of the transmit strobe of symbol i (for an inserted
+sample or symbol, its grid point). t(i) is the level of symbol i, with
+t(i) = 0 for a missing symbol and for i < 0, and i_m is the newest symbol with
+b_i <= a_m - 2. The estimate and residual of sample m are
 
-    echo_m = sum_{j=0..95} h[m mod 2][j] * t(i_m - j)              (S23F15, exact)
-    r_m    = sat(x_m * 8 - floor(echo_m / 2), 16)                 (S16F14)
+    echo_m = sum_{j=0..95} v_m[j] * t(i_m - j)                  (S26F15, exact)
+    r_m    = sat(x_m * 8 - floor(echo_m / 2), 16)               (S16F14)
 
-The products are shift-and-add, because |t| <= 7. The update after every
-sample, unless frozen, is sign-error LMS with its own gear:
+where v_m[j] is tap j of phase p as it stands right after the update of sample
+m - 2 has landed on it (see "Update" below). Samples 0 and 1 have no earlier
+sample of their phase, so echo_0 = echo_1 = 0. A missing ADC sample has
+r_m = 0, makes no update and does not saturate.
 
-    h[m mod 2][j] = sat(h[m mod 2][j] + sgn(r_m) * sgn(t(i_m - j)) * 2^(15 - s_ec), 16)
+The products are shift-and-add, because |t| <= 7. Once the transmit grid is
+set it delivers one symbol every 32 cycles, so symbol i_m is the only one that
+can arrive after the update of sample m - 2 has started. The canceller sums the
+other 95 terms ahead of the strobe and adds the newest term in the subtract
+cycle. The margin of 2 cycles on i_m lets that term be formed in a register
+before the subtract cycle.
 
-where sgn(0) = 0 and s_ec is the EC gear shift in force. The update of sample
-m is in place before the estimate of sample m + 2 is formed. APB writes of EC
-coefficients land at the next transmit strobe.
+Update
+^^^^^^
+
+When sample m is updated, every tap of its phase changes by sign-error LMS:
+
+    h[p][j] = sat(h[p][j] + sgn(r_m) * sgn(t(i_m - j)) * 2^(15 - s), 16)
+
+with sgn(0) = 0 and s the step shift of the gear of sample m. The taps are
+updated six at a time. The update of taps 6q to 6q + 5 (q = 0..15) lands at
+the clock edge that ends cycle a_m + 2 + q, and v_{m+2}[j] is the value of the
+tap right after that edge. The two phases alternate, so the store serves six
+reads and six writes for the update in every cycle.
+
+Sample m is updated when it is not missing and, in cycle a_m + 1,
+EC_CFG.ADAPT_EN is set and EC_CFG.FREEZE is clear. An EC_CFG write with its
+access phase at or before a_m is therefore in force for sample m.
+
+Let c_m be the number of samples updated since the latest of reset, restart
+and the last sample that found ADAPT_EN clear. Sample m uses the step shift
+SH0 while c_m < 1024 LEN0, SH1 while c_m < 1024 (LEN0 + LEN1), and SH2 after
+that. FREEZE holds c_m, so adaptation resumes in the gear it left. Clearing
+ADAPT_EN starts the schedule again from gear 0.
+
+A sample counts once in CNT_SAT_EC if its residual or the update of any of its
+taps saturates. The count is made at the edge that ends cycle a_m + 18.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - echo canceller, sample m of phase p
+   * - a_m
+     - ADC strobe
+   * - a_m + 1
+     - r_m formed, the newest transmit term added last; EC_CFG and gear taken
+   * - a_m + 2 + q, q = 0..15
+     - update of taps 6q to 6q + 5 of phase p lands at the end of the cycle
+   * - a_m + 18
+     - CNT_SAT_EC counts sample m
+   * - a_m + 33
+     - r_{m+2} formed from v_{m+2}
+
+Coefficient access
+^^^^^^^^^^^^^^^^^^
+
+EC_COEF maps h[p][j] to 0x400 + 4 (96 p + j). A write takes pwdata[15:0], is
+held pending and lands at a transmit boundary. Boundary i is the clock edge
+that ends cycle b_i + 1, at which symbol i enters the canceller. A write whose
+access phase is cycle t lands at the edge that ends the first cycle u > t that
+is
+
+* a boundary cycle b_i + 1,
+* a restart cycle, or
+* a cycle before the first boundary cycle after reset or restart, when there is
+  no transmit grid yet.
+
+With a transmit grid a write therefore lands within 32 cycles, and without one
+or during restart at the end of the cycle after its access phase. The written
+value replaces the coefficient at that edge.
+
+A write is pending from the cycle after its access phase through cycle u. A
+second write to the window while one is pending gets PSLVERR and changes
+nothing. Writes 33 or more cycles apart are never refused.
+
+A read returns h[p][j] sign-extended to 32 bits, as it stands after the edge
+that ends the setup phase of the read. When a write to the same coefficient is
+pending in the setup phase, the read returns the written value instead. Reads
+are answered in their access phase and never get PSLVERR.
+
+Requests that meet on one coefficient:
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - update and write landing at the same edge
+     - the update is applied first and the write replaces its result, so the
+       tap and v_{m+2}[j] take the written value
+   * - write landing after the update of sample m and before r_{m+2} is formed
+     - echo_{m+2} uses the updated value, the next update of the tap starts
+       from the written value, and echo_{m+4} is the first estimate to use it
+   * - two writes before one boundary
+     - the second gets PSLVERR, the first lands
+   * - read after a write, before the write lands
+     - returns the written value
+   * - write pending when restart begins
+     - lands at the end of the first restart cycle
+
+Restart and reset
+^^^^^^^^^^^^^^^^^
+
+Restart clears the transmit history (earlier symbols count as t = 0), the
+numbering of samples and symbols, the partial estimates and the gear count.
+Restart cycles are the cycles in which CTRL.RESTART is set, from the cycle
+after the access phase that sets it, and the cycle of an internal restart. An
+update whose edge ends a restart cycle is dropped, so restart can cut the
+update of a sample short, and the taps updated before it keep their update.
+The count in CNT_SAT_EC of such a sample is made at the end of the first
+restart cycle, from its residual and the taps updated before restart. A sample
+or transmit symbol whose strobe is in the last cycle before restart is
+ignored, because it would reach the canceller in the first restart cycle.
+
+The coefficients and EC_CFG are kept through restart, like the rest of the
+configuration. Reset clears every coefficient to zero.
 
 Line conditioner
 ~~~~~~~~~~~~~~~~
@@ -1033,8 +1150,8 @@ after rst_n rises. While the block is in reset:
   and alarm are low.
 * No ADC strobe, transmit strobe or APB transfer is taken.
 
-Reset clears every register of the block to its reset value, every bank to
-zero and every counter and cause to zero. CTRL resets with RESTART set, so the
+Reset clears every register of the block to its reset value, every bank and
+echo coefficient to zero and every counter and cause to zero. CTRL resets with RESTART set, so the
 datapath stays in restart until software clears it. In the first cycle after
 reset ends pready is high and an APB access completes normally. A strobe in
 that cycle is not taken, because the datapath is in restart.
@@ -1051,7 +1168,7 @@ rollback counts, C and STATUS.SNAP_VALID, the stop of snapshots after a
 rollback, and any armed rollback.
 
 It keeps every register of the map, the AGC gain, the banks A, P, S and G (G
-invalid), the counters and the alarm causes.
+invalid), the echo coefficients, the counters and the alarm causes.
 
 While restart lasts, no ADC or transmit strobe is taken, dec_strobe and lock
 are low and the APB works as usual. There are no symbols and so no boundaries.
@@ -1081,6 +1198,8 @@ phase (psel and penable high). PSLVERR is given, with no state change, for:
 * a write of MSE_CFG.SHIFT outside 4 to 8, and a write of RMAX outside its range
   (a write with any bit above bit 21 set is outside it);
 * a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK.
+* a write to the echo coefficient window while an earlier write to it is
+  pending (see "Echo canceller").
 
 Reads of write-only bits return zero. Fields not listed read as zero and
 ignore writes.
@@ -1282,7 +1401,7 @@ ignore writes.
      - EC_CFG
      - RW
      - 0
-     - echo canceller gear and freeze, given with the unit
+     - [0] ADAPT_EN, [1] FREEZE, [7:4] SH0, [11:8] SH1, [15:12] SH2 (step shifts), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
    * - 0x0C0
      - TR_CFG
      - RW
@@ -1322,7 +1441,7 @@ ignore writes.
      - EC_COEF
      - RW
      - 0
-     - echo coefficient h[p][j] at 0x400 + 4 (96 p + j), [15:0], EC_ENABLE = 1 only
+     - echo coefficient h[p][j] at 0x400 + 4 (96 p + j), [15:0], read sign-extended to 32 bits, EC_ENABLE = 1 only
 
 Status values follow their events within 8 cycles: MSE, SNR, GOOD_MSE,
 BLW_EST, AGC_GAIN, the counters, the alarm causes, the EVENT bits and the

@@ -224,4 +224,18 @@ localparam integer PK_FREEZE_THR_LSB = 0;
 localparam integer PK_FREEZE_THR_W = 12;
 localparam integer PK_FREEZE_HOLD_LSB = 16;
 localparam integer PK_FREEZE_HOLD_W = 12;
+
+// ECHO CANCELLER FIELDS
+localparam integer PK_EC_CFG_ADAPT_EN = 0;
+localparam integer PK_EC_CFG_FREEZE = 1;
+localparam integer PK_EC_CFG_SH0_LSB = 4;  // step shifts of gears 0 to 2
+localparam integer PK_EC_CFG_SH1_LSB = 8;
+localparam integer PK_EC_CFG_SH2_LSB = 12;
+localparam integer PK_EC_CFG_SH_W = 4;
+localparam integer PK_EC_CFG_LEN0_LSB = 16;  // gear lengths
+localparam integer PK_EC_CFG_LEN1_LSB = 24;
+localparam integer PK_EC_CFG_LEN_W = 8;
+localparam integer PK_EC_GEAR_UNIT = 1024;  // updated samples per unit of gear length
+localparam [31:0] PK_EC_CFG_MASK = 32'hFFFF_FFF3;
+localparam integer PK_EC_WORDS = 192;  // words of the coefficient window
 // verilator lint_on UNUSEDPARAM
