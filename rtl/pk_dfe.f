@@ -3,6 +3,8 @@ rtl/pk_rst_sync.v
 rtl/pk_seq_grid.v
 rtl/pk_seq_strobe.v
 rtl/pk_ec_bypass.v
+rtl/pk_ec_store.v
+rtl/pk_ec.v
 rtl/pk_lc.v
 rtl/pk_tr_bypass.v
 rtl/pk_ffe.v

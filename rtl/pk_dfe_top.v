@@ -53,6 +53,8 @@ module pk_dfe_top #(
   wire                             ec_valid;
   wire [             PK_RES_W-1:0] ec_resid;
   wire                             ec_sat_evt;
+  wire [             PK_EC_CW-1:0] ec_rdata;
+  wire                             ec_wr_busy;
   wire                             lc_valid;
   wire [             PK_SMP_W-1:0] lc_sample;
   wire [            PK_AGC_GW-1:0] lc_agc_gain;
@@ -126,6 +128,11 @@ module pk_dfe_top #(
   wire [                     19:0] regs_agc_len;
   wire [                     31:0] regs_train_cfg;
   wire [                 5*24-1:0] regs_budget;
+  wire [                     31:0] regs_ec_cfg;
+  wire                             regs_ec_rd;
+  wire                             regs_ec_wr;
+  wire [          PK_EC_IDX_W-1:0] regs_ec_idx;
+  wire [             PK_EC_CW-1:0] regs_ec_wdata;
 
   // SEQUENCER
   wire                             dp_restart;
@@ -182,9 +189,30 @@ module pk_dfe_top #(
   // ECHO CANCELLER OR BYPASS
   generate
     if (EC_ENABLE != 0) begin : g_ec
-      // The echo canceller is not part of this release; elaboration stops here.
-      pk_ec_not_built u_ec ();
+      pk_ec u_ec (
+          .clk          (clk),
+          .rst_n        (rst_n_sync),
+          .dp_restart   (dp_restart),
+          .in_valid     (seq_adc_valid_s1),
+          .in_sample    (seq_adc_sample_s1),
+          .in_missing   (seq_adc_missing_s1),
+          .tx_valid     (seq_tx_valid_s1),
+          .tx_level     (seq_tx_level_s1),
+          .cfg_ec       (regs_ec_cfg),
+          .regs_ec_rd   (regs_ec_rd),
+          .regs_ec_wr   (regs_ec_wr),
+          .regs_ec_idx  (regs_ec_idx),
+          .regs_ec_wdata(regs_ec_wdata),
+          .ec_rdata     (ec_rdata),
+          .ec_wr_busy   (ec_wr_busy),
+          .ec_valid     (ec_valid),
+          .ec_resid     (ec_resid),
+          .ec_sat_evt   (ec_sat_evt)
+      );
     end else begin : g_ec_bypass
+      // Without the echo canceller its window and EC_CFG are not used.
+      wire ec_unused = regs_ec_rd ^ regs_ec_wr ^ (^regs_ec_idx) ^ (^regs_ec_wdata) ^ (^regs_ec_cfg);
+
       pk_ec_bypass u_ec (
           .clk       (clk),
           .rst_n     (rst_n_sync),
@@ -195,6 +223,8 @@ module pk_dfe_top #(
           .ec_resid  (ec_resid)
       );
       assign ec_sat_evt = 1'b0;
+      assign ec_rdata   = {PK_EC_CW{1'b0}};
+      assign ec_wr_busy = 1'b0;
     end
   endgenerate
 
@@ -439,6 +469,13 @@ module pk_dfe_top #(
       .regs_agc_len       (regs_agc_len),
       .regs_train_cfg     (regs_train_cfg),
       .regs_budget        (regs_budget),
+      .regs_ec_cfg        (regs_ec_cfg),
+      .regs_ec_rd         (regs_ec_rd),
+      .regs_ec_wr         (regs_ec_wr),
+      .regs_ec_idx        (regs_ec_idx),
+      .regs_ec_wdata      (regs_ec_wdata),
+      .ec_rdata           (ec_rdata),
+      .ec_wr_busy         (ec_wr_busy),
       .mon_bank_a         (mon_bank_a),
       .mon_rmax           (mon_rmax),
       .mon_commit_pend    (mon_commit_pend),

@@ -45,6 +45,13 @@ module pk_regs #(
     regs_agc_len,
     regs_train_cfg,
     regs_budget,
+    regs_ec_cfg,
+    regs_ec_rd,
+    regs_ec_wr,
+    regs_ec_idx,
+    regs_ec_wdata,
+    ec_rdata,
+    ec_wr_busy,
     mon_bank_a,
     mon_rmax,
     mon_commit_pend,
@@ -170,6 +177,15 @@ module pk_regs #(
   output wire [DATA_W-1:0] regs_train_cfg;
   output wire [BUDGETS*BUDGET_W-1:0] regs_budget;
 
+  // ECHO COEFFICIENT WINDOW
+  output wire [DATA_W-1:0] regs_ec_cfg;
+  output wire regs_ec_rd;  // setup phase of a read
+  output wire regs_ec_wr;  // access phase of an accepted write
+  output wire [PK_EC_IDX_W-1:0] regs_ec_idx;
+  output wire [PK_EC_CW-1:0] regs_ec_wdata;
+  input wire [PK_EC_CW-1:0] ec_rdata;
+  input wire ec_wr_busy;
+
   // MONITOR
   input wire [PK_BANK_W-1:0] mon_bank_a;
   // RMAX reads back the written value, not the one in force.
@@ -241,6 +257,7 @@ module pk_regs #(
   wire regs_sel_mse_cfg;
   wire regs_sel_shadow;
   wire regs_sel_cnt;
+  wire regs_sel_ec;
   wire [SHADOW_INDEX_W-1:0] regs_shadow_index;
   wire [CNT_INDEX_W-1:0] regs_cnt_index;
 
@@ -343,6 +360,11 @@ module pk_regs #(
       (regs_addr[PK_APB_AW-1:SHADOW_INDEX_W+2] == PK_REG_SHADOW[PK_APB_AW-1:SHADOW_INDEX_W+2]) &&
       (regs_shadow_index <= SHADOW_LAST);
 
+  assign regs_ec_idx = regs_addr[PK_EC_IDX_W+1:2];
+  assign regs_sel_ec = (EC_ENABLE != 0) &&
+      (regs_addr[PK_APB_AW-1:PK_EC_IDX_W+2] == PK_REG_EC_COEF[PK_APB_AW-1:PK_EC_IDX_W+2]) &&
+      (regs_ec_idx < PK_EC_WORDS[PK_EC_IDX_W-1:0]);
+
   assign regs_cnt_index = regs_addr[CNT_INDEX_W+1:2];
   assign regs_sel_cnt =
       regs_addr[PK_APB_AW-1:CNT_INDEX_W+2] == PK_REG_CNT_BASE[PK_APB_AW-1:CNT_INDEX_W+2];
@@ -378,6 +400,7 @@ module pk_regs #(
       (pstrb != STRB_ALL) |
       regs_read_only |
       (regs_sel_shadow & regs_commit_busy) |
+      (regs_sel_ec & ec_wr_busy) |
       (regs_sel_cmd & regs_cmd_err) |
       (regs_sel_rmax & regs_rmax_err) |
       (regs_sel_cursor & ~regs_ctrl_q[PK_CTRL_RESTART]) |
@@ -464,6 +487,8 @@ module pk_regs #(
           regs_rd_word = {{(DATA_W - PK_WORD_W) {regs_shadow_word[PK_WORD_W-1]}}, regs_shadow_word};
         end else if (regs_sel_cnt) begin
           regs_rd_word = {{(DATA_W - PK_CNT_W) {1'b0}}, regs_cnt_word};
+        end else if (regs_sel_ec) begin
+          regs_rd_word = {{(DATA_W - PK_EC_CW) {ec_rdata[PK_EC_CW-1]}}, ec_rdata};
         end else begin
           regs_mapped = 1'b0;
         end
@@ -571,7 +596,7 @@ module pk_regs #(
         PK_REG_GEAR_POLE: regs_gear_pole_q <= pwdata & PK_GEAR_MASK;
         PK_REG_GEAR_LEN: regs_gear_len_q <= pwdata & PK_GEAR_LEN_MASK;
         PK_REG_FREEZE: regs_freeze_q <= pwdata & PK_FREEZE_MASK;
-        PK_REG_EC_CFG: regs_ec_cfg_q <= pwdata;
+        PK_REG_EC_CFG: regs_ec_cfg_q <= pwdata & PK_EC_CFG_MASK;
         PK_REG_TR_CFG: regs_tr_cfg_q <= pwdata;
         default: ;
       endcase
@@ -582,6 +607,11 @@ module pk_regs #(
   assign regs_commit_req = regs_wr_ok & regs_sel_cmd & pwdata[PK_CMD_COMMIT];
   assign regs_capture_req = regs_wr_ok & regs_sel_cmd & pwdata[PK_CMD_CAPTURE];
   assign regs_rollback_req = regs_wr_ok & regs_sel_cmd & pwdata[PK_CMD_ROLLBACK];
+
+  // The echo window reads in the setup phase, so the data is ready in the access phase.
+  assign regs_ec_rd = psel & ~penable & ~pwrite & rst_n & regs_sel_ec;
+  assign regs_ec_wr = regs_wr_ok & regs_sel_ec;
+  assign regs_ec_wdata = pwdata[PK_EC_CW-1:0];
 
   // The new rmax and gain are passed on in the write cycle itself.
   assign regs_rmax_wr = regs_wr_ok & regs_sel_rmax;
@@ -717,6 +747,7 @@ module pk_regs #(
   assign regs_rollback_limit = regs_rollback_limit_q;
   assign regs_agc_len = regs_agc_len_q;
   assign regs_train_cfg = regs_train_cfg_q;
+  assign regs_ec_cfg = regs_ec_cfg_q;
   assign regs_budget = {
     regs_budget_data_q,
     regs_budget_train_q,

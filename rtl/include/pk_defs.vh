@@ -117,4 +117,17 @@ localparam integer PK_SENS_F = 12;
 localparam integer PK_POLE_EXT = 8;  // extra pole fraction bits kept by the engine
 localparam integer PK_POLE_EXT_W = PK_WORD_W + PK_POLE_EXT;  // S32F30
 localparam integer PK_BANK_AW = 6;  // bank word index
+
+// ECHO CANCELLER
+localparam integer PK_EC_PHASES = 2;
+localparam integer PK_EC_LANES = 6;  // coefficients read and updated per cycle
+localparam integer PK_EC_STEPS = 16;  // rows of one phase
+localparam integer PK_EC_STEP_W = 4;
+localparam integer PK_EC_ROW_W = 5;  // phase and step
+localparam integer PK_EC_IDX_W = 8;  // coefficient index 96 p + j
+localparam integer PK_EC_HIST = 97;  // transmit levels kept, one behind a late newest symbol
+localparam integer PK_EC_PROD_W = 19;  // h * t
+localparam integer PK_EC_SUM_W = 22;  // six products
+localparam integer PK_EC_EST_W = 26;  // echo estimate S26F15
+localparam integer PK_EC_GEAR_CNT_W = 19;  // updated samples, saturating
 // verilator lint_on UNUSEDPARAM

@@ -391,7 +391,7 @@ module tb_pk_regs;
     tbl(12'h0B0, K_RW, 32'h000F_FFFF, 0);
     tbl(12'h0B4, K_RW, 32'h3FFF_FFFF, 0);
     tbl(12'h0B8, K_RW, 32'h0FFF_0FFF, 0);
-    tbl(12'h0BC, K_RW, 32'hFFFF_FFFF, 0);
+    tbl(12'h0BC, K_RW, 32'hFFFF_FFF3, 0);
     tbl(12'h0C0, K_RW, 32'hFFFF_FFFF, 0);
     tbl(12'h0C4, K_RO, 0, 0);
     tbl(12'h100, K_RO, 0, 32'h003F_FFFF);
