@@ -1,0 +1,168 @@
+// Checker of the echo canceller: residual latency, update sweep, store traffic, window writes and saturation.
+module pk_ec_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        dp_restart,
+    input logic        in_valid,
+    input logic        in_missing,
+    input logic        tx_valid,
+    input logic        regs_ec_wr,
+    input logic        ec_wr_busy,
+    input logic        ec_valid,
+    input logic [15:0] ec_resid,
+    input logic        ec_sat_evt,
+    input logic        ec_smp_take,
+    input logic        ec_res_sat,
+    input logic        ec_swp_act_q,
+    input logic        ec_swp_off_q,
+    input logic        ec_tx_take,
+    input logic        ec_issue,
+    input logic [ 4:0] ec_issue_row,
+    input logic        ec_s1_valid_q,
+    input logic [ 4:0] ec_s1_row_q,
+    input logic        ec_s1_write,
+    input logic        ec_s1_last,
+    input logic [ 5:0] ec_s1_sat,
+    input logic        ec_swp_sat_q,
+    input logic        ec_land,
+    input logic        ec_tx_seen_q,
+    input logic        ec_pend_q
+);
+
+  localparam int STEPS = 16;
+
+  integer chk_errors = 0;
+  int rows_since_sample;
+
+  // ROWS ISSUED PER SAMPLE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_since_sample <= 0;
+    end else if (ec_smp_take) begin
+      rows_since_sample <= 1;
+    end else if (ec_issue) begin
+      rows_since_sample <= rows_since_sample + 1;
+    end
+  end
+
+  // RESIDUAL LATENCY
+  a_resid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_smp_take |=> ec_valid)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: no residual one cycle after the sample");
+  end
+
+  a_resid_source :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_valid |-> $past(ec_smp_take))
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: residual without a sample one cycle earlier");
+  end
+
+  a_missing_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ec_smp_take && in_missing |=> ec_resid == 16'h0000)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: missing sample with a non-zero residual");
+  end
+
+  a_restart_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_restart |=> !ec_valid && !ec_s1_valid_q)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: residual or update in the cycle after a restart cycle");
+  end
+
+  // UPDATE SWEEP
+  a_sweep_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_smp_take |-> !ec_swp_act_q)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: sample taken while the sweep of the previous one still runs");
+  end
+
+  a_one_late_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ec_swp_act_q && ec_swp_off_q && ec_tx_take))
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: two transmit symbols during one sweep");
+  end
+
+  // STORE TRAFFIC
+  // One row of six words is read per cycle and written back in the next, sixteen rows per sample.
+  a_rows_per_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_issue |-> rows_since_sample < STEPS || ec_smp_take)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: more than sixteen rows read for one sample");
+  end
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_s1_write |-> $past(
+      ec_issue
+  ) && ec_s1_row_q == $past(
+      ec_issue_row
+  ))
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: row written without being read in the cycle before");
+  end
+
+  // WINDOW WRITES
+  a_write_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_land |-> tx_valid || dp_restart || !ec_tx_seen_q)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: window write landed off a transmit boundary");
+  end
+
+  a_write_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_ec_wr |-> !ec_wr_busy)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: window write accepted while another is pending");
+  end
+
+  a_busy_is_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_wr_busy == ec_pend_q)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: busy flag differs from the pending write");
+  end
+
+  a_write_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_ec_wr |=> ##[0:32] ec_land)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: window write did not land within 33 cycles");
+  end
+
+  // SATURATION
+  a_resid_sat_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ec_smp_take && ec_res_sat ##1 (!dp_restart) [* 16] |=> ec_sat_evt)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: saturated residual not counted");
+  end
+
+  a_coef_sat_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ec_s1_write && ec_s1_last && (ec_swp_sat_q || (|ec_s1_sat)) |=> ec_sat_evt)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: saturated update not counted");
+  end
+
+  a_sat_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_sat_evt |-> $past(
+      ec_s1_valid_q && (ec_swp_sat_q || (|ec_s1_sat))
+  ))
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: saturation count without a saturation");
+  end
+
+endmodule
