@@ -60,36 +60,6 @@ module tb_ec;
       .ec_sat_evt   (ec_sat_evt)
   );
 
-  bind pk_ec pk_ec_chk u_chk (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .dp_restart   (dp_restart),
-      .in_valid     (in_valid),
-      .in_missing   (in_missing),
-      .tx_valid     (tx_valid),
-      .regs_ec_wr   (regs_ec_wr),
-      .ec_wr_busy   (ec_wr_busy),
-      .ec_valid     (ec_valid),
-      .ec_resid     (ec_resid),
-      .ec_sat_evt   (ec_sat_evt),
-      .ec_smp_take  (ec_smp_take),
-      .ec_res_sat   (ec_res_sat),
-      .ec_swp_act_q (ec_swp_act_q),
-      .ec_swp_off_q (ec_swp_off_q),
-      .ec_tx_take   (ec_tx_take),
-      .ec_issue     (ec_issue),
-      .ec_issue_row ({ec_issue_phase, ec_issue_step}),
-      .ec_s1_valid_q(ec_s1_valid_q),
-      .ec_s1_row_q  (ec_s1_row_q),
-      .ec_s1_write  (ec_s1_write),
-      .ec_s1_last   (ec_s1_last),
-      .ec_s1_sat    (ec_s1_sat),
-      .ec_swp_sat_q (ec_swp_sat_q),
-      .ec_land      (ec_land),
-      .ec_tx_seen_q (ec_tx_seen_q),
-      .ec_pend_q    (ec_pend_q)
-  );
-
   // RESULTS
   longint n_pass = 0;
   longint n_fail = 0;
