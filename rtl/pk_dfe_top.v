@@ -59,6 +59,7 @@ module pk_dfe_top #(
   wire [               PK_RES_W-1:0] ec_resid;
   wire                               ec_sat_evt;
   wire [               PK_EC_CW-1:0] ec_rdata;
+  wire                               ec_wr_busy;
   wire                               lc_valid;
   wire [               PK_SMP_W-1:0] lc_sample;
   wire [              PK_AGC_GW-1:0] lc_agc_gain;
@@ -249,6 +250,7 @@ module pk_dfe_top #(
           .regs_ec_idx  (regs_ec_idx),
           .regs_ec_wdata(regs_ec_wdata),
           .ec_rdata     (ec_rdata),
+          .ec_wr_busy   (ec_wr_busy),
           .ec_valid     (ec_valid),
           .ec_resid     (ec_resid),
           .ec_sat_evt   (ec_sat_evt)
@@ -265,6 +267,7 @@ module pk_dfe_top #(
       );
       assign ec_sat_evt = 1'b0;
       assign ec_rdata   = {PK_EC_CW{1'b0}};
+      assign ec_wr_busy = 1'b0;
     end
   endgenerate
 
@@ -622,6 +625,7 @@ module pk_dfe_top #(
       .regs_ec_idx        (regs_ec_idx),
       .regs_ec_wdata      (regs_ec_wdata),
       .ec_rdata           (ec_rdata),
+      .ec_wr_busy         (ec_wr_busy),
       .mon_capture_take   (mon_capture_take),
       .mon_capture_bank   (mon_capture_bank),
       .mon_commit_pend    (mon_commit_pend),

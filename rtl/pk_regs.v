@@ -72,6 +72,7 @@ module pk_regs #(
     output wire [PK_EC_IDX_W-1:0] regs_ec_idx,
     output wire [   PK_EC_CW-1:0] regs_ec_wdata,
     input  wire [   PK_EC_CW-1:0] ec_rdata,
+    input  wire                   ec_wr_busy,
 
     // MONITOR
     input wire                 mon_capture_take,
@@ -305,6 +306,7 @@ module pk_regs #(
       (pstrb != STRB_ALL) |
       regs_read_only |
       (regs_sel_shadow & regs_commit_busy) |
+      (regs_sel_ec & ec_wr_busy) |
       (regs_sel_cmd & regs_cmd_err) |
       (regs_sel_rmax & regs_rmax_err) |
       (regs_sel_cursor & ~regs_ctrl_q[PK_CTRL_RESTART]) |
@@ -398,7 +400,7 @@ module pk_regs #(
         end else if (regs_sel_cnt) begin
           regs_rd_word = {{(PK_REG_W - PK_CNT_W) {1'b0}}, regs_cnt_word};
         end else if (regs_sel_ec) begin
-          regs_rd_word = {{(PK_REG_W - PK_EC_CW) {1'b0}}, ec_rdata};
+          regs_rd_word = {{(PK_REG_W - PK_EC_CW) {ec_rdata[PK_EC_CW-1]}}, ec_rdata};
         end else begin
           regs_mapped = 1'b0;
         end
@@ -504,8 +506,8 @@ module pk_regs #(
         PK_REG_GEAR_POLE: regs_gear_pole_q <= pwdata & PK_GEAR_MASK;
         PK_REG_GEAR_LEN: regs_gear_len_q <= pwdata & PK_GEAR_LEN_MASK;
         PK_REG_FREEZE: regs_freeze_q <= pwdata & PK_FREEZE_MASK;
-        PK_REG_EC_CFG: regs_ec_cfg_q <= pwdata;
-        PK_REG_TR_CFG: regs_tr_cfg_q <= pwdata;
+        PK_REG_EC_CFG: regs_ec_cfg_q <= pwdata & PK_EC_CFG_MASK;
+        PK_REG_TR_CFG: regs_tr_cfg_q <= pwdata & PK_TR_CFG_MASK;
         default: ;
       endcase
     end
