@@ -669,16 +669,135 @@ Timing recovery
 Without timing recovery (TR_ENABLE = 0) the interpolant n is u of ADC sample n,
 36 cycles later, and the block never slips.
 
-With it, the interpolator forms v(n) = sat(sum_{i} f_i(mu) x[b(n) + i], 16)
-with the cubic Lagrange Farrow structure on x[m-1 .. m+2], or on x[m-2 .. m+1]
-under the one-sided rule of "Latency". The Mueller-Muller detector uses the
-loop value z and level L(d) of consecutive symbols,
-tau_k = z_k L(d_{k-1}) - z_{k-1} L(d_k). A PI loop (proportional shift
-TR_CFG.KP, integral shift TR_CFG.KI, integrator saturated to +/-400 ppm) steers
-an NCO whose phase is modular, and the NCO wrap sets the basepoint advance of
-0, 1 or 2 samples per interpolant. The NCO step limit keeps slips at least 64
-interpolants apart. Each slip is counted in CNT_SLIP. The fine fixed-point
-definition of the interpolator and loop is given with the unit.
+With it, an NCO places interpolant n at fraction mu(n) after its basepoint
+b(n), a cubic Lagrange interpolator forms its value v(n) from four conditioned
+samples, and a Mueller-Muller detector with a PI loop steers the NCO step from
+the decisions. ADC samples are numbered like interpolants, from 0 at the first
+sample after reset or restart, and x[m] is u of sample m (zero for m < 0).
+
+NCO
+^^^
+
+The phase mu is U32F32 in samples and the step correction delta is in units of
+2^-32 sample per interpolant. After reset and restart b(0) = 0 and
+mu(0) = TR_CFG.MU0 * 2^24. From interpolant n to n + 1, with
+p = mu(n) + delta:
+
+* p >= 2^32: mu(n + 1) = p - 2^32 and b(n + 1) = b(n) + 2;
+* p < 0: mu(n + 1) = p + 2^32 and b(n + 1) = b(n);
+* otherwise mu(n + 1) = p and b(n + 1) = b(n) + 1.
+
+An interpolant whose basepoint advance is 0 or 2 is a slip. A zero advance
+gives two interpolants from one basepoint. The step limit has two parts:
+
+* delta is clamped to +/-2^24 (1/256 sample, about 3,900 ppm);
+* a wrap that would make interpolant n + 1 a slip while n + 1 - l <= 63, l
+  being the last slip since reset or restart, is suppressed: mu(n + 1) becomes
+  2^32 - 1 (for p >= 2^32) or 0 (for p < 0) and the advance is 1.
+
+Slips are therefore at least 64 interpolants apart, the net advance over any 32
+interpolants is within one sample of nominal, and at most one slip lies between
+the cursor and the newest tap of a symbol.
+
+Interpolator
+^^^^^^^^^^^^
+
+Let M = floor(mu(n) / 2^20) (U12F12) and m = b(n). The coefficients are S17F15
+and are computed exactly in this order:
+
+    A  = rnd(M * (M - 4096), 9)               mu (mu - 1)
+    C  = rnd(A * M, 12)                       mu^2 (mu - 1)
+    F2 = rnd((C + A) * 5461, 15)              mu (mu - 1) (mu + 1) / 6
+    G1 = rnd((C + 4 * A) * 5461, 15) + 8 * M  mu (mu + 1) (mu + 2) / 6
+
+where 5461 = round(2^15 / 6). With w_0 .. w_3 the four samples of the form,
+oldest first, the two forms use:
+
+.. list-table::
+   :header-rows: 1
+
+   * - form
+     - w_0 .. w_3
+     - h_0
+     - h_1
+     - h_2
+     - h_3
+   * - usual
+     - x[m-1] .. x[m+2]
+     - rnd(A, 1) - F2
+     - 2^15 - h_0 - h_2 - h_3
+     - 8 * M - rnd(C, 1)
+     - F2
+   * - one-sided
+     - x[m-2] .. x[m+1]
+     - -F2
+     - rnd(C, 1) + A
+     - 2^15 - h_0 - h_1 - h_3
+     - G1
+
+and
+
+    v(n) = sat(rnd(h_0 w_0 + h_1 w_1 + h_2 w_2 + h_3 w_3, 15), 16)      (S16F10)
+
+The sum is exact and is rounded and saturated once. The coefficients of each
+form sum to 2^15, and M = 0 gives v(n) = x[m] in either form, so with
+MU0 = 0 and the loop off the interpolants equal those of the matched delay. An
+interpolant that saturates counts once in CNT_SAT_TR.
+
+The form follows the one-sided rule of "Latency". With the slip spacing above
+the rule reduces to this: interpolant n, tap t of symbol k, is one-sided
+exactly when a slip with advance 2 lies at an interpolant s with
+n_k - K < s <= n, or when K = 0, t = 1 and n + 1 has advance 0. Interpolants
+of symbols that are not computed (n_k < K) use the usual form.
+
+The newest sample's product is added last. Interpolant n leaves the
+interpolator 4 cycles after its newest sample (b(n) + 2, or b(n) + 1 for the
+one-sided form) reaches it, which is 36 cycles after its basepoint sample for
+the usual form, as in the matched delay, and 20 cycles for the one-sided form.
+When two interpolants come from one basepoint the first leaves one cycle
+earlier, so both are in the FFE buffer when a pre and a fin fall in one cycle.
+The pre and fin strobes keep the schedule of "Symbol schedule and bank
+window" whatever the forms and slips.
+
+Loop
+^^^^
+
+For every decision the detector takes z_k (the loop value, S24F16) and D(k)
+(the feedback level of the mode, see "DFE and slicer"), with z and D of the
+symbol before, which are zero for the first symbol after reset or restart:
+
+    tau_k = z_k * D(k-1) - z_{k-1} * D(k)         (S28F16, exact)
+
+With TR_CFG.EN set, the integrator I and the step correction update as
+
+    I     = sat(I + floor(tau_k * 2^16 / 2^KI), +/-I_MAX)
+    delta = sat(I + floor(tau_k * 2^16 / 2^KP), +/-2^24)
+
+with the new I in the second line, KP = TR_CFG.KP, KI = TR_CFG.KI and
+I_MAX = 1717987 (400 ppm of a sample per interpolant, twice the line's
+tolerance). With EN clear, I is kept and delta = I. An update in which either
+clamp changes its value counts once in CNT_SAT_TR. A late sampling phase gives
+a negative tau and shortens the step.
+
+The loop updates once per dec_strobe, in every sequencer state that makes
+decisions, whenever EN is set. The NCO can only change interpolants not yet
+formed, and the step from interpolant n to n + 1 is taken when sample b(n)
+arrives. That step uses the loop after every symbol k with
+
+    b(n_k - K) + K + 4 <= b(n)
+
+and no later symbol. The loop needs nothing else from the equalizer. The cursor
+tap c_K is never adapted with TR_ENABLE = 1 (see "Groups"), so the T/2 FFE
+cannot move its phase against the loop.
+
+Reset and restart clear I, delta, the detector history and the slip history
+(there is no previous slip). TR_CFG.KP, KI and EN take effect at the next
+update, and MU0 when restart ends. TR_STATUS reads I.
+
+A slip counts once in CNT_SLIP, in the cycle its interpolant leaves the
+interpolator. A slip never moves the latency, because tap j of symbol k is
+interpolant n_k - j by number and the schedule is anchored to the cursor
+basepoint.
 
 FFE
 ~~~
@@ -1287,12 +1406,12 @@ ignore writes.
      - TR_CFG
      - RW
      - 0
-     - timing loop gains, given with the unit
+     - [4:0] KP, [12:8] KI (loop shifts), [16] EN (loop on), [31:24] MU0 (phase after restart, U8F8)
    * - 0x0C4
      - TR_STATUS
      - RO
      - 0
-     - timing loop integrator, given with the unit
+     - [31:0] loop integrator I, two's complement, 2^-32 sample per interpolant (about 4295 per ppm), 0 when TR_ENABLE = 0
    * - 0x100
      - MSE
      - RO

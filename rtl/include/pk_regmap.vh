@@ -224,4 +224,13 @@ localparam integer PK_FREEZE_THR_LSB = 0;
 localparam integer PK_FREEZE_THR_W = 12;
 localparam integer PK_FREEZE_HOLD_LSB = 16;
 localparam integer PK_FREEZE_HOLD_W = 12;
+
+// TIMING LOOP FIELDS
+localparam integer PK_TR_KP_LSB = 0;  // proportional shift
+localparam integer PK_TR_KI_LSB = 8;  // integral shift
+localparam integer PK_TR_SHIFT_W = 5;
+localparam integer PK_TR_EN = 16;  // loop on
+localparam integer PK_TR_MU0_LSB = 24;  // phase after restart, U8F8
+localparam integer PK_TR_MU0_W = 8;
+localparam [31:0] PK_TR_CFG_MASK = 32'hFF01_1F1F;
 // verilator lint_on UNUSEDPARAM

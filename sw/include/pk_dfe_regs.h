@@ -55,6 +55,19 @@
 #define PK_REG_TR_CFG 0x0C0u
 #define PK_REG_TR_STATUS 0x0C4u
 
+/* TR_CFG AND TR_STATUS, the integrator in 2^-32 sample per interpolant */
+#define PK_TR_KP_LSB 0u
+#define PK_TR_KI_LSB 8u
+#define PK_TR_SHIFT_W 5u
+#define PK_TR_EN 16u
+#define PK_TR_MU0_LSB 24u
+#define PK_TR_MU0_W 8u
+#define PK_TR_CFG_MASK 0xFF011F1Fu
+#define PK_TR_CFG_KP_MASK 0x0000001Fu
+#define PK_TR_CFG_KI_MASK 0x00001F00u
+#define PK_TR_CFG_EN_MASK 0x00010000u
+#define PK_TR_CFG_MU0_MASK 0xFF000000u
+
 /* MEASUREMENTS */
 #define PK_REG_MSE 0x100u
 #define PK_REG_SNR 0x104u
