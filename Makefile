@@ -13,7 +13,7 @@ RTL_F := rtl/pk_dfe.f
 INC := +incdir+rtl/include
 
 # Shipped builds: EC_ENABLE, TR_ENABLE, BIQUAD_ENABLE
-BUILDS := 0_0_1 0_0_0
+BUILDS := 0_0_1 0_0_0 0_1_1
 
 .PHONY: all lint elab test clean
 

@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*ffe_num*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_agc_gear*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_blw_cfg*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_train_cfg*"
+
+// TR_CFG is read only by timing recovery, which TR_ENABLE = 0 builds leave out
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_tr_cfg*"

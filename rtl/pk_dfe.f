@@ -5,6 +5,9 @@ rtl/pk_seq_strobe.v
 rtl/pk_ec_bypass.v
 rtl/pk_lc.v
 rtl/pk_tr_bypass.v
+rtl/pk_tr_loop.v
+rtl/pk_tr_farrow.v
+rtl/pk_tr.v
 rtl/pk_ffe.v
 rtl/pk_dfe.v
 rtl/pk_mon_region.v

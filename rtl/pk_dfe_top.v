@@ -66,6 +66,7 @@ module pk_dfe_top #(
   wire [             PK_NUM_W-1:0] tr_sym_num;
   wire                             tr_slip_evt;
   wire                             tr_sat_evt;
+  wire [                     31:0] tr_status;
   wire                             ffe_valid;
   wire [            PK_LOOP_W-1:0] ffe_y;
   wire [             PK_NUM_W-1:0] ffe_num;
@@ -126,6 +127,7 @@ module pk_dfe_top #(
   wire [                     19:0] regs_agc_len;
   wire [                     31:0] regs_train_cfg;
   wire [                 5*24-1:0] regs_budget;
+  wire [                     31:0] regs_tr_cfg;
 
   // SEQUENCER
   wire                             dp_restart;
@@ -227,8 +229,27 @@ module pk_dfe_top #(
   // TIMING RECOVERY OR MATCHED DELAY
   generate
     if (TR_ENABLE != 0) begin : g_tr
-      // Timing recovery is not part of this release; elaboration stops here.
-      pk_tr_not_built u_tr ();
+      pk_tr u_tr (
+          .clk         (clk),
+          .rst_n       (rst_n_sync),
+          .dp_restart  (dp_restart),
+          .cfg_cursor  (regs_cursor),
+          .cfg_tr      (regs_tr_cfg),
+          .lc_valid    (lc_valid),
+          .lc_sample   (lc_sample),
+          .dec_strobe  (dec_strobe),
+          .dfe_z_loop  (dfe_z_loop),
+          .dfe_fb_level(dfe_fb_level),
+          .tr_ip_valid (tr_ip_valid),
+          .tr_ip_value (tr_ip_value),
+          .tr_ip_num   (tr_ip_num),
+          .tr_sym_pre  (tr_sym_pre),
+          .tr_sym_fin  (tr_sym_fin),
+          .tr_sym_num  (tr_sym_num),
+          .tr_status   (tr_status),
+          .tr_slip_evt (tr_slip_evt),
+          .tr_sat_evt  (tr_sat_evt)
+      );
     end else begin : g_tr_bypass
       pk_tr_bypass u_tr (
           .clk        (clk),
@@ -244,6 +265,7 @@ module pk_dfe_top #(
           .tr_sym_fin (tr_sym_fin),
           .tr_sym_num (tr_sym_num)
       );
+      assign tr_status   = 32'd0;
       assign tr_slip_evt = 1'b0;
       assign tr_sat_evt  = 1'b0;
     end
@@ -439,6 +461,7 @@ module pk_dfe_top #(
       .regs_agc_len       (regs_agc_len),
       .regs_train_cfg     (regs_train_cfg),
       .regs_budget        (regs_budget),
+      .regs_tr_cfg        (regs_tr_cfg),
       .mon_bank_a         (mon_bank_a),
       .mon_rmax           (mon_rmax),
       .mon_commit_pend    (mon_commit_pend),
@@ -460,6 +483,7 @@ module pk_dfe_top #(
       .seq_armed          (seq_armed),
       .lc_agc_gain        (lc_agc_gain),
       .lc_blw_est         (lc_blw_est),
+      .tr_status          (tr_status),
       .evt_adc_spacing    (seq_adc_spacing_evt),
       .evt_adc_missing    (seq_adc_missing_evt),
       .evt_tx_spacing     (seq_tx_spacing_evt),

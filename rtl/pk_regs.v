@@ -45,6 +45,7 @@ module pk_regs #(
     regs_agc_len,
     regs_train_cfg,
     regs_budget,
+    regs_tr_cfg,
     mon_bank_a,
     mon_rmax,
     mon_commit_pend,
@@ -66,6 +67,7 @@ module pk_regs #(
     seq_armed,
     lc_agc_gain,
     lc_blw_est,
+    tr_status,
     evt_adc_spacing,
     evt_adc_missing,
     evt_tx_spacing,
@@ -169,6 +171,7 @@ module pk_regs #(
   output wire [AGC_LEN_W-1:0] regs_agc_len;
   output wire [DATA_W-1:0] regs_train_cfg;
   output wire [BUDGETS*BUDGET_W-1:0] regs_budget;
+  output wire [DATA_W-1:0] regs_tr_cfg;
 
   // MONITOR
   input wire [PK_BANK_W-1:0] mon_bank_a;
@@ -197,6 +200,7 @@ module pk_regs #(
   input wire seq_armed;
   input wire [PK_AGC_GW-1:0] lc_agc_gain;
   input wire [PK_BLW_W-1:0] lc_blw_est;
+  input wire [DATA_W-1:0] tr_status;
 
   // EVENTS
   input wire evt_adc_spacing;
@@ -446,7 +450,10 @@ module pk_regs #(
       PK_REG_FREEZE: regs_rd_word = regs_freeze_q;
       PK_REG_EC_CFG: regs_rd_word = regs_ec_cfg_q;
       PK_REG_TR_CFG: regs_rd_word = regs_tr_cfg_q;
-      PK_REG_TR_STATUS: regs_read_only = 1'b1;
+      PK_REG_TR_STATUS: begin
+        regs_read_only = 1'b1;
+        regs_rd_word   = tr_status;
+      end
       PK_REG_MSE: begin
         regs_read_only = 1'b1;
         regs_rd_word   = {{(DATA_W - PK_MSE_W) {1'b0}}, seq_mse};
@@ -572,7 +579,7 @@ module pk_regs #(
         PK_REG_GEAR_LEN: regs_gear_len_q <= pwdata & PK_GEAR_LEN_MASK;
         PK_REG_FREEZE: regs_freeze_q <= pwdata & PK_FREEZE_MASK;
         PK_REG_EC_CFG: regs_ec_cfg_q <= pwdata;
-        PK_REG_TR_CFG: regs_tr_cfg_q <= pwdata;
+        PK_REG_TR_CFG: regs_tr_cfg_q <= pwdata & PK_TR_CFG_MASK;
         default: ;
       endcase
     end
@@ -717,6 +724,7 @@ module pk_regs #(
   assign regs_rollback_limit = regs_rollback_limit_q;
   assign regs_agc_len = regs_agc_len_q;
   assign regs_train_cfg = regs_train_cfg_q;
+  assign regs_tr_cfg = regs_tr_cfg_q;
   assign regs_budget = {
     regs_budget_data_q,
     regs_budget_train_q,

@@ -117,4 +117,23 @@ localparam integer PK_SENS_F = 12;
 localparam integer PK_POLE_EXT = 8;  // extra pole fraction bits kept by the engine
 localparam integer PK_POLE_EXT_W = PK_WORD_W + PK_POLE_EXT;  // S32F30
 localparam integer PK_BANK_AW = 6;  // bank word index
+
+// TIMING RECOVERY
+localparam integer PK_TR_PHASE_W = 32;  // NCO phase U32F32 in samples
+localparam integer PK_TR_MU_W = 12;  // interpolator fraction U12F12
+localparam integer PK_TR_COEF_W = 17;  // interpolator coefficient S17F15
+localparam integer PK_TR_COEF_F = 15;
+localparam integer PK_TR_SIXTH = 5461;  // round(2^15 / 6)
+localparam integer PK_TR_TAU_W = 28;  // detector output S28F16
+localparam integer PK_TR_TAU_UP = 16;  // detector to step scale, F16 to F32
+localparam integer PK_TR_INT_W = 22;  // integrator, 2^-32 sample per interpolant
+localparam integer PK_TR_INT_MAX = 1717987;  // 400 ppm
+localparam integer PK_TR_STEP_W = 26;  // step correction
+localparam integer PK_TR_STEP_MAX = 16777216;  // 2^24, 1/256 sample
+localparam integer PK_TR_SLIP_GAP = 64;  // interpolants between two slips, at least
+localparam integer PK_TR_ADV_W = 2;  // basepoint advance 0, 1 or 2
+localparam integer PK_TR_AGE_W = 6;  // interpolants since the last slip, saturating at 63
+localparam integer PK_TR_MU0_SH = 24;  // TR_CFG.MU0 to phase
+localparam integer PK_TR_RND_W = 4;  // cycle of a 16-cycle sample round
+localparam integer PK_TR_SCHED = 33;  // rounds from a cursor to its pre strobe, plus one
 // verilator lint_on UNUSEDPARAM

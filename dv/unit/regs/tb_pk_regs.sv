@@ -201,6 +201,7 @@ module tb_pk_regs;
       .regs_agc_len       (regs_agc_len),
       .regs_train_cfg     (regs_train_cfg),
       .regs_budget        (regs_budget),
+      .regs_tr_cfg        (),
       .mon_bank_a         (mon_bank_a),
       .mon_rmax           (mon_rmax),
       .mon_commit_pend    (mon_commit_pend),
@@ -222,6 +223,7 @@ module tb_pk_regs;
       .seq_armed          (seq_armed),
       .lc_agc_gain        (lc_agc_gain),
       .lc_blw_est         (lc_blw_est),
+      .tr_status          (32'd0),
       .evt_adc_spacing    (evt[E_ADC_SPACING]),
       .evt_adc_missing    (evt[E_ADC_MISSING]),
       .evt_tx_spacing     (evt[E_TX_SPACING]),
@@ -392,7 +394,7 @@ module tb_pk_regs;
     tbl(12'h0B4, K_RW, 32'h3FFF_FFFF, 0);
     tbl(12'h0B8, K_RW, 32'h0FFF_0FFF, 0);
     tbl(12'h0BC, K_RW, 32'hFFFF_FFFF, 0);
-    tbl(12'h0C0, K_RW, 32'hFFFF_FFFF, 0);
+    tbl(12'h0C0, K_RW, 32'hFF01_1F1F, 0);
     tbl(12'h0C4, K_RO, 0, 0);
     tbl(12'h100, K_RO, 0, 32'h003F_FFFF);
     tbl(12'h104, K_RO, 0, 0);

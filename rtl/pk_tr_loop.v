@@ -1,0 +1,345 @@
+// Timing loop: Mueller-Muller detector, PI filter and the NCO that places the interpolants.
+module pk_tr_loop (
+    clk,
+    rst_n,
+    dp_restart,
+    tr_rnd_start,
+    dec_strobe,
+    dfe_z_loop,
+    dfe_fb_level,
+    cfg_kp,
+    cfg_ki,
+    cfg_en,
+    cfg_mu0,
+    loop_emit,
+    loop_emit_mu,
+    loop_adv,
+    loop_emit_age,
+    loop_emit_up,
+    loop_integ,
+    loop_sat_evt
+);
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire dp_restart;
+  input wire tr_rnd_start;
+  input wire dec_strobe;
+  input wire [PK_LOOP_W-1:0] dfe_z_loop;
+  input wire [PK_LEV_W-1:0] dfe_fb_level;
+  input wire [PK_TR_SHIFT_W-1:0] cfg_kp;
+  input wire [PK_TR_SHIFT_W-1:0] cfg_ki;
+  input wire cfg_en;
+  input wire [PK_TR_MU0_W-1:0] cfg_mu0;
+  output wire loop_emit;
+  output wire [PK_TR_MU_W-1:0] loop_emit_mu;
+  output wire [PK_TR_ADV_W-1:0] loop_adv;
+  output wire [PK_TR_AGE_W-1:0] loop_emit_age;
+  output wire loop_emit_up;
+  output wire [PK_TR_INT_W-1:0] loop_integ;
+  output wire loop_sat_evt;
+
+  localparam integer LOOP_WIDE_W = PK_TR_TAU_W + PK_TR_TAU_UP;  // tau in step units
+  localparam integer LOOP_SUM_W = LOOP_WIDE_W + 1;
+  localparam integer LOOP_PROD_W = PK_LOOP_W + PK_LEV_W;
+  localparam integer LOOP_LAND = 12;  // dec_strobe to the first NCO step that sees the update
+  localparam integer LOOP_HOLD = LOOP_LAND - 6;
+  localparam integer NCO_SUM_W = PK_TR_PHASE_W + 2;
+  localparam integer NCO_AGE_W = PK_TR_AGE_W;
+  localparam integer NCO_AGE_LAST = PK_TR_SLIP_GAP - 1;
+  localparam [NCO_AGE_W-1:0] NCO_AGE_FREE = NCO_AGE_LAST[NCO_AGE_W-1:0];  // a slip is allowed again
+  localparam [PK_TR_ADV_W-1:0] NCO_ADV_ZERO = 2'd0;
+  localparam [PK_TR_ADV_W-1:0] NCO_ADV_ONE = 2'd1;
+  localparam [PK_TR_ADV_W-1:0] NCO_ADV_TWO = 2'd2;
+  localparam [31:0] LOOP_INT_MAX = PK_TR_INT_MAX;
+  localparam [31:0] LOOP_STEP_MAX = PK_TR_STEP_MAX;
+  localparam signed [LOOP_SUM_W-1:0] LOOP_INT_HI = {{(LOOP_SUM_W - 32) {1'b0}}, LOOP_INT_MAX};
+  localparam signed [LOOP_SUM_W-1:0] LOOP_INT_LO = -LOOP_INT_HI;
+  localparam signed [LOOP_SUM_W-1:0] LOOP_STEP_HI = {{(LOOP_SUM_W - 32) {1'b0}}, LOOP_STEP_MAX};
+  localparam signed [LOOP_SUM_W-1:0] LOOP_STEP_LO = -LOOP_STEP_HI;
+
+  // DETECTOR HISTORY AND INPUT STAGE
+  reg [PK_LOOP_W-1:0] loop_z_prev_q;
+  reg [PK_LEV_W-1:0] loop_lev_prev_q;
+  reg loop_upd_s1;
+  reg [PK_LOOP_W-1:0] loop_z_cur_s1;
+  reg [PK_LEV_W-1:0] loop_lev_cur_s1;
+  reg [PK_LOOP_W-1:0] loop_z_prev_s1;
+  reg [PK_LEV_W-1:0] loop_lev_prev_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_z_prev_q    <= {PK_LOOP_W{1'b0}};
+      loop_lev_prev_q  <= {PK_LEV_W{1'b0}};
+      loop_upd_s1      <= 1'b0;
+      loop_z_cur_s1    <= {PK_LOOP_W{1'b0}};
+      loop_lev_cur_s1  <= {PK_LEV_W{1'b0}};
+      loop_z_prev_s1   <= {PK_LOOP_W{1'b0}};
+      loop_lev_prev_s1 <= {PK_LEV_W{1'b0}};
+    end else if (dp_restart) begin
+      loop_z_prev_q   <= {PK_LOOP_W{1'b0}};
+      loop_lev_prev_q <= {PK_LEV_W{1'b0}};
+      loop_upd_s1     <= 1'b0;
+    end else begin
+      loop_upd_s1 <= dec_strobe;
+      if (dec_strobe) begin
+        loop_z_prev_q    <= dfe_z_loop;
+        loop_lev_prev_q  <= dfe_fb_level;
+        loop_z_cur_s1    <= dfe_z_loop;
+        loop_lev_cur_s1  <= dfe_fb_level;
+        loop_z_prev_s1   <= loop_z_prev_q;
+        loop_lev_prev_s1 <= loop_lev_prev_q;
+      end
+    end
+  end
+
+  // DETECTOR PRODUCTS
+  reg loop_upd_s2;
+  reg signed [LOOP_PROD_W-1:0] loop_prod_a_s2;  // z_k D(k-1)
+  reg signed [LOOP_PROD_W-1:0] loop_prod_b_s2;  // z_(k-1) D(k)
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_upd_s2    <= 1'b0;
+      loop_prod_a_s2 <= {LOOP_PROD_W{1'b0}};
+      loop_prod_b_s2 <= {LOOP_PROD_W{1'b0}};
+    end else if (dp_restart) begin
+      loop_upd_s2 <= 1'b0;
+    end else begin
+      loop_upd_s2 <= loop_upd_s1;
+      if (loop_upd_s1) begin
+        loop_prod_a_s2 <= $signed(loop_z_cur_s1) * $signed(loop_lev_prev_s1);
+        loop_prod_b_s2 <= $signed(loop_z_prev_s1) * $signed(loop_lev_cur_s1);
+      end
+    end
+  end
+
+  // DETECTOR OUTPUT
+  reg loop_upd_s3;
+  reg signed [PK_TR_TAU_W-1:0] loop_tau_s3;
+  wire signed [PK_TR_TAU_W-1:0] loop_tau;
+
+  assign loop_tau = loop_prod_a_s2 - loop_prod_b_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_upd_s3 <= 1'b0;
+      loop_tau_s3 <= {PK_TR_TAU_W{1'b0}};
+    end else if (dp_restart) begin
+      loop_upd_s3 <= 1'b0;
+    end else begin
+      loop_upd_s3 <= loop_upd_s2;
+      if (loop_upd_s2) begin
+        loop_tau_s3 <= cfg_en ? loop_tau : {PK_TR_TAU_W{1'b0}};
+      end
+    end
+  end
+
+  // GAIN SHIFTS
+  reg loop_upd_s4;
+  reg signed [LOOP_WIDE_W-1:0] loop_inc_i_s4;
+  reg signed [LOOP_WIDE_W-1:0] loop_inc_p_s4;
+  wire signed [LOOP_WIDE_W-1:0] loop_tau_wide;
+
+  assign loop_tau_wide = {loop_tau_s3, {PK_TR_TAU_UP{1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_upd_s4   <= 1'b0;
+      loop_inc_i_s4 <= {LOOP_WIDE_W{1'b0}};
+      loop_inc_p_s4 <= {LOOP_WIDE_W{1'b0}};
+    end else if (dp_restart) begin
+      loop_upd_s4 <= 1'b0;
+    end else begin
+      loop_upd_s4 <= loop_upd_s3;
+      if (loop_upd_s3) begin
+        loop_inc_i_s4 <= loop_tau_wide >>> cfg_ki;
+        loop_inc_p_s4 <= loop_tau_wide >>> cfg_kp;
+      end
+    end
+  end
+
+  // INTEGRATOR
+  reg loop_upd_s5;
+  reg signed [PK_TR_INT_W-1:0] loop_int_q;
+  reg loop_int_sat_s5;
+  reg signed [LOOP_WIDE_W-1:0] loop_inc_p_s5;
+  wire signed [LOOP_SUM_W-1:0] loop_int_sum;
+  wire loop_int_hi;
+  wire loop_int_lo;
+
+  assign loop_int_sum = {{(LOOP_SUM_W - PK_TR_INT_W) {loop_int_q[PK_TR_INT_W-1]}}, loop_int_q} +
+      {loop_inc_i_s4[LOOP_WIDE_W-1], loop_inc_i_s4};
+  assign loop_int_hi = loop_int_sum > LOOP_INT_HI;
+  assign loop_int_lo = loop_int_sum < LOOP_INT_LO;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_upd_s5     <= 1'b0;
+      loop_int_q      <= {PK_TR_INT_W{1'b0}};
+      loop_int_sat_s5 <= 1'b0;
+      loop_inc_p_s5   <= {LOOP_WIDE_W{1'b0}};
+    end else if (dp_restart) begin
+      loop_upd_s5     <= 1'b0;
+      loop_int_q      <= {PK_TR_INT_W{1'b0}};
+      loop_int_sat_s5 <= 1'b0;
+    end else begin
+      loop_upd_s5 <= loop_upd_s4;
+      if (loop_upd_s4) begin
+        loop_int_sat_s5 <= loop_int_hi | loop_int_lo;
+        loop_inc_p_s5   <= loop_inc_p_s4;
+        if (loop_int_hi) begin
+          loop_int_q <= LOOP_INT_HI[PK_TR_INT_W-1:0];
+        end else if (loop_int_lo) begin
+          loop_int_q <= LOOP_INT_LO[PK_TR_INT_W-1:0];
+        end else begin
+          loop_int_q <= loop_int_sum[PK_TR_INT_W-1:0];
+        end
+      end
+    end
+  end
+
+  // STEP CORRECTION
+  reg loop_upd_s6;
+  reg signed [PK_TR_STEP_W-1:0] loop_step_s6;
+  reg loop_sat_s6;
+  wire signed [LOOP_SUM_W-1:0] loop_step_sum;
+  wire loop_step_hi;
+  wire loop_step_lo;
+
+  assign loop_step_sum = {{(LOOP_SUM_W - PK_TR_INT_W) {loop_int_q[PK_TR_INT_W-1]}}, loop_int_q} +
+      {loop_inc_p_s5[LOOP_WIDE_W-1], loop_inc_p_s5};
+  assign loop_step_hi = loop_step_sum > LOOP_STEP_HI;
+  assign loop_step_lo = loop_step_sum < LOOP_STEP_LO;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_upd_s6  <= 1'b0;
+      loop_step_s6 <= {PK_TR_STEP_W{1'b0}};
+      loop_sat_s6  <= 1'b0;
+    end else if (dp_restart) begin
+      loop_upd_s6  <= 1'b0;
+      loop_step_s6 <= {PK_TR_STEP_W{1'b0}};
+      loop_sat_s6  <= 1'b0;
+    end else begin
+      loop_upd_s6 <= loop_upd_s5;
+      loop_sat_s6 <= loop_upd_s5 & (loop_int_sat_s5 | loop_step_hi | loop_step_lo);
+      if (loop_upd_s5) begin
+        if (loop_step_hi) begin
+          loop_step_s6 <= LOOP_STEP_HI[PK_TR_STEP_W-1:0];
+        end else if (loop_step_lo) begin
+          loop_step_s6 <= LOOP_STEP_LO[PK_TR_STEP_W-1:0];
+        end else begin
+          loop_step_s6 <= loop_step_sum[PK_TR_STEP_W-1:0];
+        end
+      end
+    end
+  end
+
+  // LANDING
+  // The step lands a fixed time after dec_strobe, so the NCO round that sees it is fixed by the
+  // basepoints alone. Rounds start 5 and 21 cycles after the dec_strobe of a symbol (plus 16 per
+  // basepoint in between), and any landing from 7 to 21 cycles selects the second of these.
+  reg [LOOP_HOLD-1:0] loop_land_q;
+  reg signed [PK_TR_STEP_W-1:0] loop_delta_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_land_q  <= {LOOP_HOLD{1'b0}};
+      loop_delta_q <= {PK_TR_STEP_W{1'b0}};
+    end else if (dp_restart) begin
+      loop_land_q  <= {LOOP_HOLD{1'b0}};
+      loop_delta_q <= {PK_TR_STEP_W{1'b0}};
+    end else begin
+      loop_land_q <= {loop_land_q[LOOP_HOLD-2:0], loop_upd_s6};
+      if (loop_land_q[LOOP_HOLD-1]) begin
+        loop_delta_q <= loop_step_s6;
+      end
+    end
+  end
+
+  // NCO
+  // nco_ofs_q is the basepoint of the next interpolant less that of the latest round.
+  reg [PK_TR_PHASE_W-1:0] nco_mu_q;
+  reg [PK_TR_ADV_W-1:0] nco_ofs_q;
+  reg [PK_TR_ADV_W-1:0] nco_adv_q;  // advance of the next interpolant
+  reg [NCO_AGE_W-1:0] nco_age_q;  // interpolants since the last slip, saturating
+  reg nco_up_q;  // the last slip advanced by two
+  wire nco_emit;
+  wire nco_slip;
+  wire [NCO_AGE_W-1:0] nco_age;
+  wire nco_up;
+  wire nco_guard;
+  wire signed [NCO_SUM_W-1:0] nco_sum;
+  wire nco_wrap_hi;
+  wire nco_wrap_lo;
+  reg [PK_TR_PHASE_W-1:0] nco_mu_next;
+  reg [PK_TR_ADV_W-1:0] nco_adv_next;
+
+  assign nco_emit = (tr_rnd_start & (nco_ofs_q == NCO_ADV_ONE)) | (nco_ofs_q == NCO_ADV_ZERO);
+  assign nco_slip = nco_adv_q != NCO_ADV_ONE;
+  assign nco_age = nco_slip ? {NCO_AGE_W{1'b0}} :
+      (nco_age_q == NCO_AGE_FREE) ? NCO_AGE_FREE : nco_age_q + 1'b1;
+  assign nco_up = nco_slip ? (nco_adv_q == NCO_ADV_TWO) : nco_up_q;
+  assign nco_guard = nco_age != NCO_AGE_FREE;
+  assign nco_sum = {2'b00, nco_mu_q} +
+      {{(NCO_SUM_W - PK_TR_STEP_W) {loop_delta_q[PK_TR_STEP_W-1]}}, loop_delta_q};
+  assign nco_wrap_hi = nco_sum[NCO_SUM_W-2];
+  assign nco_wrap_lo = nco_sum[NCO_SUM_W-1];
+
+  always @(*) begin
+    nco_mu_next  = nco_sum[PK_TR_PHASE_W-1:0];
+    nco_adv_next = NCO_ADV_ONE;
+    if (nco_wrap_lo) begin
+      if (nco_guard) begin
+        nco_mu_next = {PK_TR_PHASE_W{1'b0}};
+      end else begin
+        nco_adv_next = NCO_ADV_ZERO;
+      end
+    end else if (nco_wrap_hi) begin
+      if (nco_guard) begin
+        nco_mu_next = {PK_TR_PHASE_W{1'b1}};
+      end else begin
+        nco_adv_next = NCO_ADV_TWO;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_mu_q  <= {PK_TR_PHASE_W{1'b0}};
+      nco_ofs_q <= NCO_ADV_ONE;
+      nco_adv_q <= NCO_ADV_ONE;
+      nco_age_q <= NCO_AGE_FREE;
+      nco_up_q  <= 1'b0;
+    end else if (dp_restart) begin
+      nco_mu_q  <= {cfg_mu0, {PK_TR_MU0_SH{1'b0}}};
+      nco_ofs_q <= NCO_ADV_ONE;
+      nco_adv_q <= NCO_ADV_ONE;
+      nco_age_q <= NCO_AGE_FREE;
+      nco_up_q  <= 1'b0;
+    end else if (nco_emit) begin
+      nco_mu_q  <= nco_mu_next;
+      nco_ofs_q <= nco_adv_next;
+      nco_adv_q <= nco_adv_next;
+      nco_age_q <= nco_age;
+      nco_up_q  <= nco_up;
+    end else if (tr_rnd_start) begin
+      nco_ofs_q <= nco_ofs_q - 1'b1;
+    end
+  end
+
+  // OUTPUTS
+  assign loop_emit = nco_emit;
+  assign loop_emit_mu = nco_mu_q[PK_TR_PHASE_W-1-:PK_TR_MU_W];
+  assign loop_adv = nco_adv_q;
+  assign loop_emit_age = nco_age;
+  assign loop_emit_up = nco_up;
+  assign loop_integ = loop_int_q;
+  assign loop_sat_evt = loop_sat_s6;
+
+endmodule
