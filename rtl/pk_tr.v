@@ -238,6 +238,8 @@ module pk_tr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tr_loop_sat_q <= 1'b0;
+    end else if (dp_restart) begin
+      tr_loop_sat_q <= 1'b0;
     end else begin
       tr_loop_sat_q <= loop_sat_evt | (tr_loop_sat_q & far_sat);
     end
