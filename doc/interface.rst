@@ -754,8 +754,10 @@ The newest sample's product is added last. Interpolant n leaves the
 interpolator 4 cycles after its newest sample (b(n) + 2, or b(n) + 1 for the
 one-sided form) reaches it, which is 36 cycles after its basepoint sample for
 the usual form, as in the matched delay, and 20 cycles for the one-sided form.
-When two interpolants come from one basepoint the first leaves one cycle
-earlier, so both are in the FFE buffer when a pre and a fin fall in one cycle.
+When two interpolants have the same newest sample (two from one basepoint in
+the same form, or with K = 0 a usual interpolant followed by a one-sided one),
+the first leaves one cycle earlier, so both are in the FFE buffer when a pre
+and a fin fall in one cycle.
 The pre and fin strobes keep the schedule of "Symbol schedule and bank
 window" whatever the forms and slips.
 
