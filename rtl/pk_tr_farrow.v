@@ -43,9 +43,9 @@ module pk_tr_farrow (
   localparam integer FAR_MS_W = PK_TR_MU_W + 1;  // fraction as a signed operand
   localparam integer FAR_SQ_W = 2 * FAR_MS_W;
   localparam integer FAR_CM_W = CW + FAR_MS_W;
-  localparam integer FAR_E_W = CW + 1;
+  localparam integer FAR_E_W = CW;  // mu (mu - 1) (mu + 4) stays above -1.13
   localparam integer FAR_K_W = 14;  // 1/6 constant as a signed operand
-  localparam integer FAR_EK_W = FAR_E_W + FAR_K_W;
+  localparam integer FAR_EK_W = FAR_K_SH + CW;
   localparam integer FAR_PROD_W = CW + PK_SMP_W;  // S33F25
   localparam integer FAR_ACC_W = FAR_PROD_W + 2;
   localparam integer FAR_OUT_W = FAR_ACC_W - PK_TR_COEF_F;
@@ -198,8 +198,8 @@ module pk_tr_farrow (
     end else begin
       coef_v_s3 <= coef_v_s2;
       if (coef_v_s2) begin
-        coef_e2_s3   <= {coef_c_s2[CW-1], coef_c_s2} + {coef_a_s2[CW-1], coef_a_s2};
-        coef_e1_s3   <= {coef_c_s2[CW-1], coef_c_s2} + {coef_a_s2, 1'b0} + {coef_a_s2, 1'b0};
+        coef_e2_s3   <= coef_c_s2 + coef_a_s2;
+        coef_e1_s3   <= coef_c_s2 + (coef_a_s2 <<< 2);
         coef_ra_s3   <= (coef_a_s2 + FAR_C_ONE) >>> 1;
         coef_rc_s3   <= (coef_c_s2 + FAR_C_ONE) >>> 1;
         coef_a_s3    <= coef_a_s2;
