@@ -793,8 +793,11 @@ tap c_K is never adapted with TR_ENABLE = 1 (see "Groups"), so the T/2 FFE
 cannot move its phase against the loop.
 
 Reset and restart clear I, delta, the detector history and the slip history
-(there is no previous slip). TR_CFG.KP, KI and EN take effect at the next
-update, and MU0 when restart ends. TR_STATUS reads I.
+(there is no previous slip). A write of TR_CFG.KP, KI or EN applies to every
+update whose dec_strobe comes after its access phase. An update whose
+dec_strobe is in the access phase or up to two cycles before it may use the
+old or the new value of each field. MU0 is taken in the last cycle of restart.
+TR_STATUS reads I.
 
 A slip counts once in CNT_SLIP, in the cycle its interpolant leaves the
 interpolator. A slip never moves the latency, because tap j of symbol k is

@@ -6,8 +6,10 @@ Features not built yet
 
 * Echo canceller. Builds with EC_ENABLE = 1 stop at elaboration, the EC
   coefficient window answers PSLVERR and CNT_SAT_EC never counts.
-* Timing recovery. Builds with TR_ENABLE = 1 stop at elaboration, so slips, the
-  one-sided cubic rule and CNT_SLIP are not exercised. TR_CFG is plain storage.
+* Timing recovery at the top level. pk_tr is built with TR_ENABLE = 1 and
+  passes its unit test, but the top-level testbench and the reference model
+  run only the TR_ENABLE = 0 build, so slips at the top level, the 200 ppm
+  coefficient-drift run and the top-level latency check with slips are not run.
 * IIR tail sections. The tail sum of the loop add is tied to zero. Tail gains,
   poles and TAIL_CFG are stored, region-tested and applied at boundaries, but
   nothing uses them. CNT_SAT_TAIL never counts and the tail-saturation
@@ -41,7 +43,7 @@ Verification gaps
 * Register values without a fixed event cycle (status, counters, causes, MSE,
   SNR) are compared within the 8 cycles the specification allows, not cycle by
   cycle.
-* ADAPT_CFG, EC_CFG and TR_CFG have no published field layout yet, so only their
+* ADAPT_CFG and EC_CFG have no published field layout yet, so only their
   reset value and a write of zero are checked.
 * The top-level case of a bank degraded inside the snapshot window (design
   review R5) is covered only by the monitor's unit test.

@@ -83,6 +83,13 @@ Unit tests
      - commits on every edge of the region, captures, snapshots, rollbacks by
        command and MSE, requests meeting at one boundary, rmax changes with
        projection, restart with pending requests, random soak
+   * - test_tr
+     - pk_tr
+     - every interpolant value, number and hand-out cycle, every pre and fin
+       strobe and every slip against a model of the specification: fixed
+       fractions, the matched-delay case, 400 ppm drifts both ways, random loop
+       input at the step limit with slips of both signs, acquisition of
+       +/-200 ppm from a sampled PAM-2 signal, restarts and a reset in traffic
    * - test_regs
      - pk_regs
      - reset values and access of every register, every PSLVERR case,
