@@ -45,7 +45,7 @@ module pk_tr_farrow (
   localparam integer FAR_CM_W = CW + FAR_MS_W;
   localparam integer FAR_E_W = CW;  // mu (mu - 1) (mu + 4) stays above -1.13
   localparam integer FAR_K_W = 14;  // 1/6 constant as a signed operand
-  localparam integer FAR_EK_W = FAR_K_SH + CW;
+  localparam integer FAR_EK_W = PK_TR_COEF_F + CW;
   localparam integer FAR_PROD_W = CW + PK_SMP_W;  // S33F25
   localparam integer FAR_ACC_W = FAR_PROD_W + 2;
   localparam integer FAR_OUT_W = FAR_ACC_W - PK_TR_COEF_F;
