@@ -872,8 +872,10 @@ The newest sample's product is added last. Interpolant n leaves the
 interpolator 4 cycles after its newest sample (b(n) + 2, or b(n) + 1 for the
 one-sided form) reaches it, which is 36 cycles after its basepoint sample for
 the usual form, as in the matched delay, and 20 cycles for the one-sided form.
-When two interpolants come from one basepoint the first leaves one cycle
-earlier, so both are in the FFE buffer when a pre and a fin fall in one cycle.
+When two interpolants have the same newest sample (two from one basepoint in
+the same form, or with K = 0 a usual interpolant followed by a one-sided one),
+the first leaves one cycle earlier, so both are in the FFE buffer when a pre
+and a fin fall in one cycle.
 The pre and fin strobes keep the schedule of "Symbol schedule and bank
 window" whatever the forms and slips.
 
@@ -909,8 +911,11 @@ tap c_K is never adapted with TR_ENABLE = 1 (see "Groups"), so the T/2 FFE
 cannot move its phase against the loop.
 
 Reset and restart clear I, delta, the detector history and the slip history
-(there is no previous slip). TR_CFG.KP, KI and EN take effect at the next
-update, and MU0 when restart ends. TR_STATUS reads I.
+(there is no previous slip). A write of TR_CFG.KP, KI or EN applies to every
+update whose dec_strobe comes after its access phase. An update whose
+dec_strobe is in the access phase or up to two cycles before it may use the
+old or the new value of each field. MU0 is taken in the last cycle of restart.
+TR_STATUS reads I.
 
 A slip counts once in CNT_SLIP, in the cycle its interpolant leaves the
 interpolator. A slip never moves the latency, because tap j of symbol k is

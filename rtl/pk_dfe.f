@@ -7,6 +7,9 @@ rtl/pk_ec_store.v
 rtl/pk_ec.v
 rtl/pk_lc.v
 rtl/pk_tr_bypass.v
+rtl/pk_tr_loop.v
+rtl/pk_tr_farrow.v
+rtl/pk_tr.v
 rtl/pk_ffe.v
 rtl/pk_dfe_tail.v
 rtl/pk_dfe_biquad.v
