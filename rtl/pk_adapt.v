@@ -47,8 +47,8 @@ module pk_adapt #(
 
   localparam integer CFG_W = 32;
   localparam integer CURSOR_W = 5;
-  localparam integer LANES = 6;
-  localparam integer RD_LANES = 4;
+  localparam integer LANES = PK_ADAPT_LANES;
+  localparam integer RD_LANES = PK_ADAPT_RD_LANES;
   localparam integer RD_LANE_AW = 2;
   localparam integer SLOTS = 10;
   localparam integer GEAR_W = PK_GEARS * PK_GEAR_SH_W;

@@ -4,11 +4,17 @@ module pk_adapt_mul #(
     parameter integer B_W  = 32,
     parameter integer LO_W = 16
 ) (
-    input  wire               clk,
-    input  wire [    A_W-1:0] mul_a,
-    input  wire [    B_W-1:0] mul_b,
-    output reg  [A_W+B_W-1:0] mul_p
+    clk,
+    mul_a,
+    mul_b,
+    mul_p
 );
+
+  // PORTS
+  input wire clk;
+  input wire [A_W-1:0] mul_a;
+  input wire [B_W-1:0] mul_b;
+  output reg [A_W+B_W-1:0] mul_p;
 
   localparam integer HI_W = B_W - LO_W;
   localparam integer PHI_W = A_W + HI_W;

@@ -1,42 +1,74 @@
 // Decision feedback loop, tail sections, slicer and decision port registers.
-`include "pk_unit.vh"
-
 module pk_dfe #(
     parameter integer BIQUAD_ENABLE = 1
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             dp_restart,
-    input  wire                             dp_restart_next,   // dp_restart of the next cycle
-    input  wire                             tr_sym_pre,
-    input  wire                             tr_sym_fin,
-    input  wire                             ffe_valid,
-    input  wire [            PK_LOOP_W-1:0] ffe_y,
-    // The loop reads neither the running number nor the reserved TAIL_CFG bits.
-    // verilator lint_off UNUSEDSIGNAL
-    input  wire [             PK_NUM_W-1:0] ffe_num,
-    input  wire [            PK_APB_DW-1:0] cfg_tail,          // TAIL_CFG in force
-    // verilator lint_on UNUSEDSIGNAL
-    input  wire [          PK_DFE_TAPS-1:0] cfg_mask,
-    input  wire [PK_DFE_TAPS*PK_DFE_CW-1:0] bank_coef,
-    input  wire [  PK_TAILS*PK_GAIN_CW-1:0] bank_gain,         // g1, g2, gb
-    input  wire [   PK_POLES*PK_POLE_W-1:0] bank_pole,         // p1, p2, a1, a2
-    input  wire [            PK_MODE_W-1:0] seq_mode,
-    input  wire [             PK_SYM_W-1:0] seq_ref_sym,
-    output reg                              dec_strobe,
-    output reg  [             PK_SYM_W-1:0] dec_symbol,
-    output reg  [            PK_SOFT_W-1:0] dec_soft,
-    output reg  [            PK_SOFT_W-1:0] dec_error,
-    output reg  [            PK_LOOP_W-1:0] dfe_err_loop,
-    output reg  [            PK_LOOP_W-1:0] dfe_z_loop,
-    output reg  [             PK_LEV_W-1:0] dfe_fb_level,
-    output reg                              dfe_sat_evt,
-    output reg                              dfe_tail_valid,
-    output wire [  PK_TAILS*PK_STATE_W-1:0] dfe_tail_state,    // s1, s2, sb
-    output wire [             PK_TAILS-1:0] dfe_tail_clear,
-    output reg                              dfe_tail_sat_evt,
-    output reg                              dfe_tail_rb_req
+    clk,
+    rst_n,
+    dp_restart,
+    dp_restart_next,
+    tr_sym_pre,
+    tr_sym_fin,
+    ffe_valid,
+    ffe_y,
+    ffe_num,
+    cfg_tail,
+    cfg_mask,
+    bank_coef,
+    bank_gain,
+    bank_pole,
+    seq_mode,
+    seq_ref_sym,
+    dec_strobe,
+    dec_symbol,
+    dec_soft,
+    dec_error,
+    dfe_err_loop,
+    dfe_z_loop,
+    dfe_fb_level,
+    dfe_sat_evt,
+    dfe_tail_valid,
+    dfe_tail_state,
+    dfe_tail_clear,
+    dfe_tail_sat_evt,
+    dfe_tail_rb_req
 );
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire dp_restart;
+  input wire dp_restart_next;  // dp_restart of the next cycle
+  input wire tr_sym_pre;
+  input wire tr_sym_fin;
+  input wire ffe_valid;
+  input wire [PK_LOOP_W-1:0] ffe_y;
+  // The loop reads neither the running number nor the reserved TAIL_CFG bits.
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [PK_NUM_W-1:0] ffe_num;
+  input wire [PK_APB_DW-1:0] cfg_tail;  // TAIL_CFG in force
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [PK_DFE_TAPS-1:0] cfg_mask;
+  input wire [PK_DFE_TAPS*PK_DFE_CW-1:0] bank_coef;
+  input wire [PK_TAILS*PK_GAIN_CW-1:0] bank_gain;  // g1, g2, gb
+  input wire [PK_POLES*PK_POLE_W-1:0] bank_pole;  // p1, p2, a1, a2
+  input wire [PK_MODE_W-1:0] seq_mode;
+  input wire [PK_SYM_W-1:0] seq_ref_sym;
+  output reg dec_strobe;
+  output reg [PK_SYM_W-1:0] dec_symbol;
+  output reg [PK_SOFT_W-1:0] dec_soft;
+  output reg [PK_SOFT_W-1:0] dec_error;
+  output reg [PK_LOOP_W-1:0] dfe_err_loop;
+  output reg [PK_LOOP_W-1:0] dfe_z_loop;
+  output reg [PK_LEV_W-1:0] dfe_fb_level;
+  output reg dfe_sat_evt;
+  output reg dfe_tail_valid;
+  output wire [PK_TAILS*PK_STATE_W-1:0] dfe_tail_state;  // s1, s2, sb
+  output wire [PK_TAILS-1:0] dfe_tail_clear;
+  output reg dfe_tail_sat_evt;
+  output reg dfe_tail_rb_req;
 
   localparam integer FB_TAPS = PK_DFE_TAPS - 1;  // taps 2 to 16
   localparam integer HISTORY_LEN = PK_DFE_TAPS + 1;  // D(k-17) for a start count of 16

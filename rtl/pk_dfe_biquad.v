@@ -1,22 +1,39 @@
 // Biquad IIR tail section of the decision feedback loop.
-`include "pk_unit.vh"
-
 module pk_dfe_biquad (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           dp_restart,
-    input  wire                           tail_start,      // pre strobe of the symbol
-    input  wire [           PK_LEV_W-1:0] tail_input,      // X, with tail_start
-    input  wire [          PK_POLE_W-1:0] tail_a1,         // with tail_start
-    input  wire [          PK_POLE_W-1:0] tail_a2,         // with tail_start
-    input  wire                           tail_enable,     // window cycle 3
-    input  wire [PK_TAIL_SAT_LIMIT_W-1:0] tail_sat_limit,  // window cycle 3
-    input  wire [         PK_GAIN_CW-1:0] tail_gain,       // window cycle 4
-    output reg  [         PK_STATE_W-1:0] tail_state,      // s[k] as used in o[k], from cycle 4
-    output reg                            tail_sat,
-    output reg                            tail_clear,
-    output reg  [      PK_TAIL_OUT_W-1:0] tail_out         // o[k], from cycle 6
+    clk,
+    rst_n,
+    dp_restart,
+    tail_start,
+    tail_input,
+    tail_a1,
+    tail_a2,
+    tail_enable,
+    tail_sat_limit,
+    tail_gain,
+    tail_state,
+    tail_sat,
+    tail_clear,
+    tail_out
 );
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire dp_restart;
+  input wire tail_start;  // pre strobe of the symbol
+  input wire [PK_LEV_W-1:0] tail_input;  // X, with tail_start
+  input wire [PK_POLE_W-1:0] tail_a1;  // with tail_start
+  input wire [PK_POLE_W-1:0] tail_a2;  // with tail_start
+  input wire tail_enable;  // window cycle 3
+  input wire [PK_TAIL_SAT_LIMIT_W-1:0] tail_sat_limit;  // window cycle 3
+  input wire [PK_GAIN_CW-1:0] tail_gain;  // window cycle 4
+  output reg [PK_STATE_W-1:0] tail_state;  // s[k] as used in o[k], from cycle 4
+  output reg tail_sat;
+  output reg tail_clear;
+  output reg [PK_TAIL_OUT_W-1:0] tail_out;  // o[k], from cycle 6
 
   localparam integer HALF_W = PK_STATE_W / 2;
   localparam integer PP_HIGH_W = PK_POLE_W + HALF_W;

@@ -1,197 +1,221 @@
 // Top level of the long-line receive equalizer.
-`include "pk_consts.vh"
-
 module pk_dfe_top #(
     parameter integer EC_ENABLE = 0,
     parameter integer TR_ENABLE = 0,
     parameter integer BIQUAD_ENABLE = 1
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     adc_strobe,
-    input  wire [     PK_ADC_W-1:0] adc_sample,
-    input  wire                     tx_strobe,
-    input  wire [     PK_SYM_W-1:0] tx_symbol,
-    input  wire                     psel,
-    input  wire                     penable,
-    input  wire                     pwrite,
-    input  wire [    PK_APB_AW-1:0] paddr,
-    input  wire [     PK_REG_W-1:0] pwdata,
-    input  wire [PK_APB_STRB_W-1:0] pstrb,
-    input  wire [PK_APB_PROT_W-1:0] pprot,
-    output wire [     PK_REG_W-1:0] prdata,
-    output wire                     pready,
-    output wire                     pslverr,
-    output wire                     dec_strobe,
-    output wire [     PK_SYM_W-1:0] dec_symbol,
-    output wire [    PK_SOFT_W-1:0] dec_soft,
-    output wire [    PK_SOFT_W-1:0] dec_error,
-    output wire                     lock,
-    output wire                     alarm
+    clk,
+    rst_n,
+    adc_strobe,
+    adc_sample,
+    tx_strobe,
+    tx_symbol,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    dec_strobe,
+    dec_symbol,
+    dec_soft,
+    dec_error,
+    lock,
+    alarm
 );
 
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire adc_strobe;
+  input wire [PK_ADC_W-1:0] adc_sample;
+  input wire tx_strobe;
+  input wire [PK_SYM_W-1:0] tx_symbol;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [PK_APB_AW-1:0] paddr;
+  input wire [PK_REG_W-1:0] pwdata;
+  input wire [PK_APB_STRB_W-1:0] pstrb;
+  input wire [PK_APB_PROT_W-1:0] pprot;
+  output wire [PK_REG_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire dec_strobe;
+  output wire [PK_SYM_W-1:0] dec_symbol;
+  output wire [PK_SOFT_W-1:0] dec_soft;
+  output wire [PK_SOFT_W-1:0] dec_error;
+  output wire lock;
+  output wire alarm;
+
   // Write lanes from the adaptation engine into bank P
-  localparam integer ADAPT_LANES = 4;
   localparam integer ADAPT_RD_LANES = 4;  // FFE interpolant reads per cycle
 
   // RESET
-  wire                               rst_n_sync;
+  wire                                 rst_n_sync;
 
   // STROBE SUPERVISOR
-  wire                               seq_adc_valid_s1;
-  wire [               PK_ADC_W-1:0] seq_adc_sample_s1;
-  wire                               seq_adc_missing_s1;
-  wire                               seq_tx_valid_s1;
-  wire [               PK_LEV_W-1:0] seq_tx_level_s1;
-  wire                               seq_adc_spacing_evt;
-  wire                               seq_adc_missing_evt;
-  wire                               seq_tx_spacing_evt;
-  wire                               seq_tx_missing_evt;
-  wire                               seq_adc_wdog_evt;
-  wire                               seq_tx_wdog_evt;
-  wire                               seq_adc_wdog_active;
-  wire                               seq_tx_wdog_active;
-  wire                               seq_adc_wdog_next;
-  wire                               seq_tx_wdog_next;
+  wire                                 seq_adc_valid_s1;
+  wire [                 PK_ADC_W-1:0] seq_adc_sample_s1;
+  wire                                 seq_adc_missing_s1;
+  wire                                 seq_tx_valid_s1;
+  wire [                 PK_LEV_W-1:0] seq_tx_level_s1;
+  wire                                 seq_adc_spacing_evt;
+  wire                                 seq_adc_missing_evt;
+  wire                                 seq_tx_spacing_evt;
+  wire                                 seq_tx_missing_evt;
+  wire                                 seq_adc_wdog_evt;
+  wire                                 seq_tx_wdog_evt;
+  wire                                 seq_adc_wdog_active;
+  wire                                 seq_tx_wdog_active;
+  wire                                 seq_adc_wdog_next;
+  wire                                 seq_tx_wdog_next;
 
   // DATAPATH
-  wire                               ec_valid;
-  wire [               PK_RES_W-1:0] ec_resid;
-  wire                               ec_sat_evt;
-  wire [               PK_EC_CW-1:0] ec_rdata;
-  wire                               ec_wr_busy;
-  wire                               lc_valid;
-  wire [               PK_SMP_W-1:0] lc_sample;
-  wire [              PK_AGC_GW-1:0] lc_agc_gain;
-  wire [               PK_BLW_W-1:0] lc_blw_est;
-  wire                               lc_sat_evt;
-  wire                               tr_ip_valid;
-  wire [               PK_SMP_W-1:0] tr_ip_value;
-  wire [               PK_NUM_W-1:0] tr_ip_num;
-  wire                               tr_sym_pre;
-  wire                               tr_sym_fin;
-  wire [               PK_NUM_W-1:0] tr_sym_num;
-  wire                               tr_slip_evt;
-  wire                               tr_sat_evt;
-  wire [               PK_REG_W-1:0] tr_status;
-  wire                               ffe_valid;
-  wire [              PK_LOOP_W-1:0] ffe_y;
-  wire [               PK_NUM_W-1:0] ffe_num;
-  wire                               ffe_sat_evt;
-  wire [ADAPT_RD_LANES*PK_SMP_W-1:0] ffe_adapt_rd_data;
-  wire [              PK_LOOP_W-1:0] dfe_err_loop;
-  wire [              PK_LOOP_W-1:0] dfe_z_loop;
-  wire [               PK_LEV_W-1:0] dfe_fb_level;
-  wire                               dfe_sat_evt;
-  wire                               dfe_tail_valid;
-  wire [    PK_TAILS*PK_STATE_W-1:0] dfe_tail_state;
-  wire [               PK_TAILS-1:0] dfe_tail_clear;
-  wire                               dfe_tail_sat_evt;
-  wire                               dfe_tail_rb_req;
+  wire                                 ec_valid;
+  wire [                 PK_RES_W-1:0] ec_resid;
+  wire                                 ec_sat_evt;
+  wire [                 PK_EC_CW-1:0] ec_rdata;
+  wire                                 ec_wr_busy;
+  wire                                 lc_valid;
+  wire [                 PK_SMP_W-1:0] lc_sample;
+  wire [                PK_AGC_GW-1:0] lc_agc_gain;
+  wire [                 PK_BLW_W-1:0] lc_blw_est;
+  wire                                 lc_sat_evt;
+  wire                                 tr_ip_valid;
+  wire [                 PK_SMP_W-1:0] tr_ip_value;
+  wire [                 PK_NUM_W-1:0] tr_ip_num;
+  wire                                 tr_sym_pre;
+  wire                                 tr_sym_fin;
+  wire [                 PK_NUM_W-1:0] tr_sym_num;
+  wire                                 tr_slip_evt;
+  wire                                 tr_sat_evt;
+  wire [                 PK_REG_W-1:0] tr_status;
+  wire                                 ffe_valid;
+  wire [                PK_LOOP_W-1:0] ffe_y;
+  wire [                 PK_NUM_W-1:0] ffe_num;
+  wire                                 ffe_sat_evt;
+  wire [  ADAPT_RD_LANES*PK_SMP_W-1:0] ffe_adapt_rd_data;
+  wire [                PK_LOOP_W-1:0] dfe_err_loop;
+  wire [                PK_LOOP_W-1:0] dfe_z_loop;
+  wire [                 PK_LEV_W-1:0] dfe_fb_level;
+  wire                                 dfe_sat_evt;
+  wire                                 dfe_tail_valid;
+  wire [      PK_TAILS*PK_STATE_W-1:0] dfe_tail_state;
+  wire [                 PK_TAILS-1:0] dfe_tail_clear;
+  wire                                 dfe_tail_sat_evt;
+  wire                                 dfe_tail_rb_req;
 
   // ADAPTATION
-  wire [ADAPT_RD_LANES*PK_NUM_W-1:0] adapt_ffe_rd_num;
-  wire [            ADAPT_LANES-1:0] adapt_wr_en;
-  wire [ ADAPT_LANES*PK_BANK_AW-1:0] adapt_wr_idx;
-  wire [  ADAPT_LANES*PK_WORD_W-1:0] adapt_wr_data;
-  wire                               adapt_prop;
-  wire                               adapt_sat_evt;
+  wire [  ADAPT_RD_LANES*PK_NUM_W-1:0] adapt_ffe_rd_num;
+  wire [           PK_ADAPT_LANES-1:0] adapt_wr_en;
+  wire [PK_ADAPT_LANES*PK_BANK_AW-1:0] adapt_wr_idx;
+  wire [ PK_ADAPT_LANES*PK_WORD_W-1:0] adapt_wr_data;
+  wire                                 adapt_prop;
+  wire                                 adapt_sat_evt;
 
   // COEFFICIENTS AND LIVE CONFIGURATION
-  wire [              PK_BANK_W-1:0] mon_bank_a;
-  wire [  PK_FFE_TAPS*PK_FFE_CW-1:0] ffe_coef;
-  wire [  PK_DFE_TAPS*PK_DFE_CW-1:0] dfe_coef;
-  wire [    PK_TAILS*PK_GAIN_CW-1:0] tail_gain;
-  wire [     PK_POLES*PK_POLE_W-1:0] tail_pole;
-  wire [            PK_FFE_TAPS-1:0] mon_ffe_mask;
-  wire [            PK_DFE_TAPS-1:0] mon_dfe_mask;
-  wire [               PK_REG_W-1:0] mon_tail_cfg;
-  wire [              PK_RMAX_W-1:0] mon_rmax;
-  wire                               mon_commit_pend;
-  wire                               mon_capture_pend;
-  wire                               mon_rollback_pend;
-  wire                               mon_rmax_pend;
-  wire                               mon_commit_done;
-  wire                               mon_commit_refused;
-  wire                               mon_capture_done;
-  wire                               mon_rollback_done;
-  wire                               mon_rmax_done;
-  wire                               mon_snap_valid;
-  wire [               PK_MSE_W-1:0] mon_good_mse;
-  wire                               mon_capture_take;
-  wire [              PK_BANK_W-1:0] mon_capture_bank;
-  wire                               mon_bnd;
-  wire                               mon_rb_land;
-  wire                               mon_prop_take;
-  wire                               mon_a_reload;
-  wire                               mon_project_evt;
-  wire                               mon_reject_evt;
+  wire [                PK_BANK_W-1:0] mon_bank_a;
+  wire [    PK_FFE_TAPS*PK_FFE_CW-1:0] ffe_coef;
+  wire [    PK_DFE_TAPS*PK_DFE_CW-1:0] dfe_coef;
+  wire [      PK_TAILS*PK_GAIN_CW-1:0] tail_gain;
+  wire [       PK_POLES*PK_POLE_W-1:0] tail_pole;
+  wire [              PK_FFE_TAPS-1:0] mon_ffe_mask;
+  wire [              PK_DFE_TAPS-1:0] mon_dfe_mask;
+  wire [                 PK_REG_W-1:0] mon_tail_cfg;
+  wire [                PK_RMAX_W-1:0] mon_rmax;
+  wire                                 mon_commit_pend;
+  wire                                 mon_capture_pend;
+  wire                                 mon_rollback_pend;
+  wire                                 mon_rmax_pend;
+  wire                                 mon_commit_done;
+  wire                                 mon_commit_refused;
+  wire                                 mon_capture_done;
+  wire                                 mon_rollback_done;
+  wire                                 mon_rmax_done;
+  wire                                 mon_snap_valid;
+  wire [                 PK_MSE_W-1:0] mon_good_mse;
+  wire                                 mon_capture_take;
+  wire [                PK_BANK_W-1:0] mon_capture_bank;
+  wire                                 mon_bnd;
+  wire                                 mon_rb_land;
+  wire                                 mon_prop_take;
+  wire                                 mon_a_reload;
+  wire                                 mon_project_evt;
+  wire                                 mon_reject_evt;
 
   // REGISTERS
-  wire                               regs_restart;
-  wire                               regs_restart_next;
-  wire [               PK_REG_W-1:0] regs_ctrl;
-  wire                               regs_commit_req;
-  wire                               regs_capture_req;
-  wire                               regs_rollback_req;
-  wire                               regs_rmax_wr;
-  wire [              PK_RMAX_W-1:0] regs_rmax;
-  wire [              PK_BANK_W-1:0] regs_shadow;
-  wire [            PK_CURSOR_W-1:0] regs_cursor;
-  wire [            PK_FFE_TAPS-1:0] regs_ffe_mask;
-  wire [            PK_DFE_TAPS-1:0] regs_dfe_mask;
-  wire [               PK_REG_W-1:0] regs_tail_cfg;
-  wire [        PK_AGC_TARGET_W-1:0] regs_agc_target;
-  wire [               PK_REG_W-1:0] regs_agc_gear;
-  wire                               regs_agc_gain_wr;
-  wire [              PK_AGC_GW-1:0] regs_agc_gain;
-  wire [               PK_REG_W-1:0] regs_blw_cfg;
-  wire [         PK_MSE_SHIFT_W-1:0] regs_mse_shift;
-  wire [               PK_MSE_W-1:0] regs_thr_blind;
-  wire [               PK_MSE_W-1:0] regs_thr_handover;
-  wire [               PK_MSE_W-1:0] regs_thr_lock_on;
-  wire [               PK_MSE_W-1:0] regs_thr_lock_off;
-  wire [               PK_MSE_W-1:0] regs_thr_rollback;
-  wire [               PK_MSE_W-1:0] regs_thr_snap;
-  wire [        PK_SNAP_COUNT_W-1:0] regs_snap_count;
-  wire [    PK_ROLLBACK_LIMIT_W-1:0] regs_rollback_limit;
-  wire [           PK_AGC_LEN_W-1:0] regs_agc_len;
-  wire [               PK_REG_W-1:0] regs_train_cfg;
-  wire [ PK_BUDGETS*PK_BUDGET_W-1:0] regs_budget;
-  wire [               PK_REG_W-1:0] regs_adapt_cfg;
-  wire [               PK_REG_W-1:0] regs_gear_ffe;
-  wire [               PK_REG_W-1:0] regs_gear_dfe;
-  wire [               PK_REG_W-1:0] regs_gear_gain;
-  wire [               PK_REG_W-1:0] regs_gear_pole;
-  wire [               PK_REG_W-1:0] regs_gear_len;
-  wire [               PK_REG_W-1:0] regs_freeze;
-  wire [               PK_REG_W-1:0] regs_ec_cfg;
-  wire [               PK_REG_W-1:0] regs_tr_cfg;
-  wire                               regs_ec_rd;
-  wire                               regs_ec_wr;
-  wire [            PK_EC_IDX_W-1:0] regs_ec_idx;
-  wire [               PK_EC_CW-1:0] regs_ec_wdata;
+  wire                                 regs_restart;
+  wire                                 regs_restart_next;
+  wire [                 PK_REG_W-1:0] regs_ctrl;
+  wire                                 regs_commit_req;
+  wire                                 regs_capture_req;
+  wire                                 regs_rollback_req;
+  wire                                 regs_rmax_wr;
+  wire [                PK_RMAX_W-1:0] regs_rmax;
+  wire [                PK_BANK_W-1:0] regs_shadow;
+  wire [              PK_CURSOR_W-1:0] regs_cursor;
+  wire [              PK_FFE_TAPS-1:0] regs_ffe_mask;
+  wire [              PK_DFE_TAPS-1:0] regs_dfe_mask;
+  wire [                 PK_REG_W-1:0] regs_tail_cfg;
+  wire [          PK_AGC_TARGET_W-1:0] regs_agc_target;
+  wire [                 PK_REG_W-1:0] regs_agc_gear;
+  wire                                 regs_agc_gain_wr;
+  wire [                PK_AGC_GW-1:0] regs_agc_gain;
+  wire [                 PK_REG_W-1:0] regs_blw_cfg;
+  wire [           PK_MSE_SHIFT_W-1:0] regs_mse_shift;
+  wire [                 PK_MSE_W-1:0] regs_thr_blind;
+  wire [                 PK_MSE_W-1:0] regs_thr_handover;
+  wire [                 PK_MSE_W-1:0] regs_thr_lock_on;
+  wire [                 PK_MSE_W-1:0] regs_thr_lock_off;
+  wire [                 PK_MSE_W-1:0] regs_thr_rollback;
+  wire [                 PK_MSE_W-1:0] regs_thr_snap;
+  wire [          PK_SNAP_COUNT_W-1:0] regs_snap_count;
+  wire [      PK_ROLLBACK_LIMIT_W-1:0] regs_rollback_limit;
+  wire [             PK_AGC_LEN_W-1:0] regs_agc_len;
+  wire [                 PK_REG_W-1:0] regs_train_cfg;
+  wire [   PK_BUDGETS*PK_BUDGET_W-1:0] regs_budget;
+  wire [                 PK_REG_W-1:0] regs_adapt_cfg;
+  wire [                 PK_REG_W-1:0] regs_gear_ffe;
+  wire [                 PK_REG_W-1:0] regs_gear_dfe;
+  wire [                 PK_REG_W-1:0] regs_gear_gain;
+  wire [                 PK_REG_W-1:0] regs_gear_pole;
+  wire [                 PK_REG_W-1:0] regs_gear_len;
+  wire [                 PK_REG_W-1:0] regs_freeze;
+  wire [                 PK_REG_W-1:0] regs_ec_cfg;
+  wire [                 PK_REG_W-1:0] regs_tr_cfg;
+  wire                                 regs_ec_rd;
+  wire                                 regs_ec_wr;
+  wire [              PK_EC_IDX_W-1:0] regs_ec_idx;
+  wire [                 PK_EC_CW-1:0] regs_ec_wdata;
 
   // SEQUENCER
-  wire                               dp_restart;
-  wire                               dp_restart_next;
-  wire                               seq_restart_pulse;
-  wire                               seq_restart_pulse_next;
-  wire [               PK_SEQ_W-1:0] seq_state;
-  wire [              PK_MODE_W-1:0] seq_mode;
-  wire [               PK_SYM_W-1:0] seq_ref_sym;
-  wire [               PK_MSE_W-1:0] seq_mse;
-  wire                               seq_mse_valid;
-  wire [               PK_SNR_W-1:0] seq_snr;
-  wire                               seq_lock;
-  wire                               seq_hold;
-  wire                               seq_armed;
-  wire                               seq_rollback_req;
-  wire                               seq_agc_enable;
-  wire                               seq_agc_start;
-  wire                               seq_timeout_evt;
-  wire                               seq_relock_evt;
-  wire                               seq_rollback_limit_evt;
+  wire                                 dp_restart;
+  wire                                 dp_restart_next;
+  wire                                 seq_restart_pulse;
+  wire                                 seq_restart_pulse_next;
+  wire [                 PK_SEQ_W-1:0] seq_state;
+  wire [                PK_MODE_W-1:0] seq_mode;
+  wire [                 PK_SYM_W-1:0] seq_ref_sym;
+  wire [                 PK_MSE_W-1:0] seq_mse;
+  wire                                 seq_mse_valid;
+  wire [                 PK_SNR_W-1:0] seq_snr;
+  wire                                 seq_lock;
+  wire                                 seq_hold;
+  wire                                 seq_armed;
+  wire                                 seq_rollback_req;
+  wire                                 seq_agc_enable;
+  wire                                 seq_agc_start;
+  wire                                 seq_timeout_evt;
+  wire                                 seq_relock_evt;
+  wire                                 seq_rollback_limit_evt;
 
   // RESTART
   // The next-cycle form lets units register ports that must fall in the
@@ -460,8 +484,7 @@ module pk_dfe_top #(
   );
 
   pk_mon #(
-      .BIQUAD_ENABLE(BIQUAD_ENABLE),
-      .WR_LANES     (ADAPT_LANES)
+      .BIQUAD_ENABLE(BIQUAD_ENABLE)
   ) u_mon (
       .clk               (clk),
       .rst_n             (rst_n_sync),

@@ -1,63 +1,119 @@
 // Coefficient bank manager and stability monitor.
-`include "pk_consts.vh"
-
 module pk_mon #(
-    parameter integer BIQUAD_ENABLE = 1,
-    parameter integer WR_LANES = 4
+    parameter integer BIQUAD_ENABLE = 1
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           dp_restart,
-    input  wire                           tr_sym_pre,
-    input  wire [          PK_BANK_W-1:0] regs_shadow,
-    input  wire                           regs_commit_req,
-    input  wire                           regs_capture_req,
-    input  wire                           regs_rollback_req,
-    input  wire                           regs_rmax_wr,
-    input  wire [          PK_RMAX_W-1:0] regs_rmax,
-    input  wire [        PK_FFE_TAPS-1:0] regs_ffe_mask,
-    input  wire [        PK_DFE_TAPS-1:0] regs_dfe_mask,
-    input  wire [           PK_REG_W-1:0] regs_tail_cfg,
-    input  wire                           cfg_snap_en,
-    input  wire [           PK_MSE_W-1:0] cfg_thr_snap,
-    input  wire [    PK_SNAP_COUNT_W-1:0] cfg_snap_count,
-    input  wire [     PK_MSE_SHIFT_W-1:0] cfg_mse_shift,
-    input  wire                           cfg_reject_mode,
-    input  wire [           PK_SEQ_W-1:0] seq_state,
-    input  wire [           PK_MSE_W-1:0] seq_mse,
-    input  wire                           seq_mse_valid,
-    input  wire                           seq_lock,
-    input  wire                           seq_rollback_req,
-    input  wire                           dfe_tail_rb_req,
-    input  wire [           WR_LANES-1:0] adapt_wr_en,
-    input  wire [WR_LANES*PK_BANK_AW-1:0] adapt_wr_idx,
-    input  wire [ WR_LANES*PK_WORD_W-1:0] adapt_wr_data,
-    input  wire                           adapt_prop,
-    output reg  [          PK_BANK_W-1:0] mon_bank_a,
-    output reg  [        PK_FFE_TAPS-1:0] mon_ffe_mask,
-    output reg  [        PK_DFE_TAPS-1:0] mon_dfe_mask,
-    output reg  [           PK_REG_W-1:0] mon_tail_cfg,
-    output reg  [          PK_RMAX_W-1:0] mon_rmax,
-    output wire                           mon_commit_pend,
-    output wire                           mon_capture_pend,
-    output wire                           mon_rollback_pend,
-    output wire                           mon_rmax_pend,
-    output reg                            mon_commit_done,
-    output reg                            mon_commit_refused,
-    output reg                            mon_capture_done,
-    output reg                            mon_rollback_done,
-    output reg                            mon_rmax_done,
-    output reg                            mon_snap_valid,
-    output reg  [           PK_MSE_W-1:0] mon_good_mse,
-    output wire                           mon_capture_take,
-    output reg  [          PK_BANK_W-1:0] mon_capture_bank,
-    output wire                           mon_bnd,
-    output wire                           mon_rb_land,
-    output wire                           mon_prop_take,
-    output wire                           mon_a_reload,
-    output reg                            evt_project,
-    output reg                            evt_reject
+    clk,
+    rst_n,
+    dp_restart,
+    tr_sym_pre,
+    regs_shadow,
+    regs_commit_req,
+    regs_capture_req,
+    regs_rollback_req,
+    regs_rmax_wr,
+    regs_rmax,
+    regs_ffe_mask,
+    regs_dfe_mask,
+    regs_tail_cfg,
+    cfg_snap_en,
+    cfg_thr_snap,
+    cfg_snap_count,
+    cfg_mse_shift,
+    cfg_reject_mode,
+    seq_state,
+    seq_mse,
+    seq_mse_valid,
+    seq_lock,
+    seq_rollback_req,
+    dfe_tail_rb_req,
+    adapt_wr_en,
+    adapt_wr_idx,
+    adapt_wr_data,
+    adapt_prop,
+    mon_bank_a,
+    mon_ffe_mask,
+    mon_dfe_mask,
+    mon_tail_cfg,
+    mon_rmax,
+    mon_commit_pend,
+    mon_capture_pend,
+    mon_rollback_pend,
+    mon_rmax_pend,
+    mon_commit_done,
+    mon_commit_refused,
+    mon_capture_done,
+    mon_rollback_done,
+    mon_rmax_done,
+    mon_snap_valid,
+    mon_good_mse,
+    mon_capture_take,
+    mon_capture_bank,
+    mon_bnd,
+    mon_rb_land,
+    mon_prop_take,
+    mon_a_reload,
+    evt_project,
+    evt_reject
 );
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  localparam integer WR_LANES = PK_ADAPT_LANES;
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire dp_restart;
+  input wire tr_sym_pre;
+  input wire [PK_BANK_W-1:0] regs_shadow;
+  input wire regs_commit_req;
+  input wire regs_capture_req;
+  input wire regs_rollback_req;
+  input wire regs_rmax_wr;
+  input wire [PK_RMAX_W-1:0] regs_rmax;
+  input wire [PK_FFE_TAPS-1:0] regs_ffe_mask;
+  input wire [PK_DFE_TAPS-1:0] regs_dfe_mask;
+  input wire [PK_REG_W-1:0] regs_tail_cfg;
+  input wire cfg_snap_en;
+  input wire [PK_MSE_W-1:0] cfg_thr_snap;
+  input wire [PK_SNAP_COUNT_W-1:0] cfg_snap_count;
+  input wire [PK_MSE_SHIFT_W-1:0] cfg_mse_shift;
+  input wire cfg_reject_mode;
+  input wire [PK_SEQ_W-1:0] seq_state;
+  input wire [PK_MSE_W-1:0] seq_mse;
+  input wire seq_mse_valid;
+  input wire seq_lock;
+  input wire seq_rollback_req;
+  input wire dfe_tail_rb_req;
+  input wire [WR_LANES-1:0] adapt_wr_en;
+  input wire [WR_LANES*PK_BANK_AW-1:0] adapt_wr_idx;
+  input wire [WR_LANES*PK_WORD_W-1:0] adapt_wr_data;
+  input wire adapt_prop;
+  output reg [PK_BANK_W-1:0] mon_bank_a;
+  output reg [PK_FFE_TAPS-1:0] mon_ffe_mask;
+  output reg [PK_DFE_TAPS-1:0] mon_dfe_mask;
+  output reg [PK_REG_W-1:0] mon_tail_cfg;
+  output reg [PK_RMAX_W-1:0] mon_rmax;
+  output wire mon_commit_pend;
+  output wire mon_capture_pend;
+  output wire mon_rollback_pend;
+  output wire mon_rmax_pend;
+  output reg mon_commit_done;
+  output reg mon_commit_refused;
+  output reg mon_capture_done;
+  output reg mon_rollback_done;
+  output reg mon_rmax_done;
+  output reg mon_snap_valid;
+  output reg [PK_MSE_W-1:0] mon_good_mse;
+  output wire mon_capture_take;
+  output reg [PK_BANK_W-1:0] mon_capture_bank;
+  output wire mon_bnd;
+  output wire mon_rb_land;
+  output wire mon_prop_take;
+  output wire mon_a_reload;
+  output reg evt_project;
+  output reg evt_reject;
 
   localparam integer RSQ_W = 2 * PK_RMAX_W;
   localparam integer RMAX_HALF_W = PK_RMAX_W / 2;

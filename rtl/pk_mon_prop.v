@@ -1,21 +1,37 @@
 // Region test, projection and retest of the poles of an adaptation proposal.
-`include "pk_consts.vh"
-
 module pk_mon_prop (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          in_clear,
-    input  wire                          in_start,
-    input  wire [PK_POLES*PK_POLE_W-1:0] in_poles,
-    input  wire [         PK_RMAX_W-1:0] in_rmax,
-    input  wire [       2*PK_RMAX_W-1:0] in_rsq,
-    input  wire [         PK_RMAX_W-1:0] in_k2m1,
-    input  wire [          PK_INV_W-1:0] in_inv,
-    output reg                           out_ready,
-    output reg                           out_pass,
-    output reg                           out_fix,
-    output reg  [PK_POLES*PK_POLE_W-1:0] out_poles
+    clk,
+    rst_n,
+    in_clear,
+    in_start,
+    in_poles,
+    in_rmax,
+    in_rsq,
+    in_k2m1,
+    in_inv,
+    out_ready,
+    out_pass,
+    out_fix,
+    out_poles
 );
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire in_clear;
+  input wire in_start;
+  input wire [PK_POLES*PK_POLE_W-1:0] in_poles;
+  input wire [PK_RMAX_W-1:0] in_rmax;
+  input wire [2*PK_RMAX_W-1:0] in_rsq;
+  input wire [PK_RMAX_W-1:0] in_k2m1;
+  input wire [PK_INV_W-1:0] in_inv;
+  output reg out_ready;
+  output reg out_pass;
+  output reg out_fix;
+  output reg [PK_POLES*PK_POLE_W-1:0] out_poles;
 
   // Latencies of pk_mon_region and pk_mon_project, input cycle to result cycle
   localparam integer REGION_LAT = 4;

@@ -1,127 +1,229 @@
 // APB4 register slave with zero wait states, holding configuration, events and bank S.
-`include "pk_consts.vh"
-
 module pk_regs #(
     parameter integer EC_ENABLE = 0,
     parameter integer TR_ENABLE = 0,
     parameter integer BIQUAD_ENABLE = 1
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     psel,
-    input  wire                     penable,
-    input  wire                     pwrite,
-    // Address bits [1:0] are not decoded.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [    PK_APB_AW-1:0] paddr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [     PK_REG_W-1:0] pwdata,
-    input  wire [PK_APB_STRB_W-1:0] pstrb,
-    // Protection has no effect on this slave.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [PK_APB_PROT_W-1:0] pprot,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [     PK_REG_W-1:0] prdata,
-    output wire                     pready,
-    output wire                     pslverr,
-
-    // CONFIGURATION AND REQUESTS
-    output wire                              regs_restart,
-    output wire                              regs_restart_next,
-    output wire [              PK_REG_W-1:0] regs_ctrl,
-    output wire                              regs_commit_req,
-    output wire                              regs_capture_req,
-    output wire                              regs_rollback_req,
-    output wire                              regs_rmax_wr,
-    output wire [             PK_RMAX_W-1:0] regs_rmax,
-    output wire [             PK_BANK_W-1:0] regs_shadow,
-    output wire [           PK_CURSOR_W-1:0] regs_cursor,
-    output wire [           PK_FFE_TAPS-1:0] regs_ffe_mask,
-    output wire [           PK_DFE_TAPS-1:0] regs_dfe_mask,
-    output wire [              PK_REG_W-1:0] regs_tail_cfg,
-    output wire [       PK_AGC_TARGET_W-1:0] regs_agc_target,
-    output wire [              PK_REG_W-1:0] regs_agc_gear,
-    output wire                              regs_agc_gain_wr,
-    output wire [             PK_AGC_GW-1:0] regs_agc_gain,
-    output wire [              PK_REG_W-1:0] regs_blw_cfg,
-    output wire [        PK_MSE_SHIFT_W-1:0] regs_mse_shift,
-    output wire [              PK_MSE_W-1:0] regs_thr_blind,
-    output wire [              PK_MSE_W-1:0] regs_thr_handover,
-    output wire [              PK_MSE_W-1:0] regs_thr_lock_on,
-    output wire [              PK_MSE_W-1:0] regs_thr_lock_off,
-    output wire [              PK_MSE_W-1:0] regs_thr_rollback,
-    output wire [              PK_MSE_W-1:0] regs_thr_snap,
-    output wire [       PK_SNAP_COUNT_W-1:0] regs_snap_count,
-    output wire [   PK_ROLLBACK_LIMIT_W-1:0] regs_rollback_limit,
-    output wire [          PK_AGC_LEN_W-1:0] regs_agc_len,
-    output wire [              PK_REG_W-1:0] regs_train_cfg,
-    output wire [PK_BUDGETS*PK_BUDGET_W-1:0] regs_budget,
-    output wire [              PK_REG_W-1:0] regs_adapt_cfg,
-    output wire [              PK_REG_W-1:0] regs_gear_ffe,
-    output wire [              PK_REG_W-1:0] regs_gear_dfe,
-    output wire [              PK_REG_W-1:0] regs_gear_gain,
-    output wire [              PK_REG_W-1:0] regs_gear_pole,
-    output wire [              PK_REG_W-1:0] regs_gear_len,
-    output wire [              PK_REG_W-1:0] regs_freeze,
-    output wire [              PK_REG_W-1:0] regs_ec_cfg,
-    output wire [              PK_REG_W-1:0] regs_tr_cfg,
-
-    // ECHO COEFFICIENT WINDOW
-    output wire                   regs_ec_rd,
-    output wire                   regs_ec_wr,
-    output wire [PK_EC_IDX_W-1:0] regs_ec_idx,
-    output wire [   PK_EC_CW-1:0] regs_ec_wdata,
-    input  wire [   PK_EC_CW-1:0] ec_rdata,
-    input  wire                   ec_wr_busy,
-
-    // MONITOR
-    input wire                 mon_capture_take,
-    input wire [PK_BANK_W-1:0] mon_capture_bank,
-    input wire                 mon_commit_pend,
-    input wire                 mon_capture_pend,
-    input wire                 mon_rollback_pend,
-    input wire                 mon_rmax_pend,
-    input wire                 mon_commit_done,
-    input wire                 mon_commit_refused,
-    input wire                 mon_capture_done,
-    input wire                 mon_rollback_done,
-    input wire                 mon_rmax_done,
-    input wire                 mon_snap_valid,
-    input wire [ PK_MSE_W-1:0] mon_good_mse,
-
-    // SEQUENCER, LINE CONDITIONER AND TIMING RECOVERY
-    input wire [ PK_SEQ_W-1:0] seq_state,
-    input wire [ PK_MSE_W-1:0] seq_mse,
-    input wire [ PK_SNR_W-1:0] seq_snr,
-    input wire                 seq_lock,
-    input wire                 seq_hold,
-    input wire                 seq_armed,
-    input wire [PK_AGC_GW-1:0] lc_agc_gain,
-    input wire [ PK_BLW_W-1:0] lc_blw_est,
-    input wire [ PK_REG_W-1:0] tr_status,
-
-    // EVENTS
-    input  wire evt_adc_spacing,
-    input  wire evt_adc_missing,
-    input  wire evt_tx_spacing,
-    input  wire evt_tx_missing,
-    input  wire evt_adc_wdog,
-    input  wire evt_tx_wdog,
-    input  wire evt_sat_lc,
-    input  wire evt_sat_ffe,
-    input  wire evt_sat_dfe,
-    input  wire evt_sat_tail,
-    input  wire evt_sat_ec,
-    input  wire evt_sat_tr,
-    input  wire evt_sat_adapt,
-    input  wire evt_project,
-    input  wire evt_reject,
-    input  wire evt_slip,
-    input  wire evt_seq_timeout,
-    input  wire evt_relock,
-    input  wire evt_rollback_limit,
-    output wire alarm
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    regs_restart,
+    regs_restart_next,
+    regs_ctrl,
+    regs_commit_req,
+    regs_capture_req,
+    regs_rollback_req,
+    regs_rmax_wr,
+    regs_rmax,
+    regs_shadow,
+    regs_cursor,
+    regs_ffe_mask,
+    regs_dfe_mask,
+    regs_tail_cfg,
+    regs_agc_target,
+    regs_agc_gear,
+    regs_agc_gain_wr,
+    regs_agc_gain,
+    regs_blw_cfg,
+    regs_mse_shift,
+    regs_thr_blind,
+    regs_thr_handover,
+    regs_thr_lock_on,
+    regs_thr_lock_off,
+    regs_thr_rollback,
+    regs_thr_snap,
+    regs_snap_count,
+    regs_rollback_limit,
+    regs_agc_len,
+    regs_train_cfg,
+    regs_budget,
+    regs_adapt_cfg,
+    regs_gear_ffe,
+    regs_gear_dfe,
+    regs_gear_gain,
+    regs_gear_pole,
+    regs_gear_len,
+    regs_freeze,
+    regs_ec_cfg,
+    regs_tr_cfg,
+    regs_ec_rd,
+    regs_ec_wr,
+    regs_ec_idx,
+    regs_ec_wdata,
+    ec_rdata,
+    ec_wr_busy,
+    mon_capture_take,
+    mon_capture_bank,
+    mon_commit_pend,
+    mon_capture_pend,
+    mon_rollback_pend,
+    mon_rmax_pend,
+    mon_commit_done,
+    mon_commit_refused,
+    mon_capture_done,
+    mon_rollback_done,
+    mon_rmax_done,
+    mon_snap_valid,
+    mon_good_mse,
+    seq_state,
+    seq_mse,
+    seq_snr,
+    seq_lock,
+    seq_hold,
+    seq_armed,
+    lc_agc_gain,
+    lc_blw_est,
+    tr_status,
+    evt_adc_spacing,
+    evt_adc_missing,
+    evt_tx_spacing,
+    evt_tx_missing,
+    evt_adc_wdog,
+    evt_tx_wdog,
+    evt_sat_lc,
+    evt_sat_ffe,
+    evt_sat_dfe,
+    evt_sat_tail,
+    evt_sat_ec,
+    evt_sat_tr,
+    evt_sat_adapt,
+    evt_project,
+    evt_reject,
+    evt_slip,
+    evt_seq_timeout,
+    evt_relock,
+    evt_rollback_limit,
+    alarm
 );
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  // Address bits [1:0] are not decoded.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PK_APB_AW-1:0] paddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [PK_REG_W-1:0] pwdata;
+  input wire [PK_APB_STRB_W-1:0] pstrb;
+  // Protection has no effect on this slave.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PK_APB_PROT_W-1:0] pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [PK_REG_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  // CONFIGURATION AND REQUESTS
+  output wire regs_restart;
+  output wire regs_restart_next;
+  output wire [PK_REG_W-1:0] regs_ctrl;
+  output wire regs_commit_req;
+  output wire regs_capture_req;
+  output wire regs_rollback_req;
+  output wire regs_rmax_wr;
+  output wire [PK_RMAX_W-1:0] regs_rmax;
+  output wire [PK_BANK_W-1:0] regs_shadow;
+  output wire [PK_CURSOR_W-1:0] regs_cursor;
+  output wire [PK_FFE_TAPS-1:0] regs_ffe_mask;
+  output wire [PK_DFE_TAPS-1:0] regs_dfe_mask;
+  output wire [PK_REG_W-1:0] regs_tail_cfg;
+  output wire [PK_AGC_TARGET_W-1:0] regs_agc_target;
+  output wire [PK_REG_W-1:0] regs_agc_gear;
+  output wire regs_agc_gain_wr;
+  output wire [PK_AGC_GW-1:0] regs_agc_gain;
+  output wire [PK_REG_W-1:0] regs_blw_cfg;
+  output wire [PK_MSE_SHIFT_W-1:0] regs_mse_shift;
+  output wire [PK_MSE_W-1:0] regs_thr_blind;
+  output wire [PK_MSE_W-1:0] regs_thr_handover;
+  output wire [PK_MSE_W-1:0] regs_thr_lock_on;
+  output wire [PK_MSE_W-1:0] regs_thr_lock_off;
+  output wire [PK_MSE_W-1:0] regs_thr_rollback;
+  output wire [PK_MSE_W-1:0] regs_thr_snap;
+  output wire [PK_SNAP_COUNT_W-1:0] regs_snap_count;
+  output wire [PK_ROLLBACK_LIMIT_W-1:0] regs_rollback_limit;
+  output wire [PK_AGC_LEN_W-1:0] regs_agc_len;
+  output wire [PK_REG_W-1:0] regs_train_cfg;
+  output wire [PK_BUDGETS*PK_BUDGET_W-1:0] regs_budget;
+  output wire [PK_REG_W-1:0] regs_adapt_cfg;
+  output wire [PK_REG_W-1:0] regs_gear_ffe;
+  output wire [PK_REG_W-1:0] regs_gear_dfe;
+  output wire [PK_REG_W-1:0] regs_gear_gain;
+  output wire [PK_REG_W-1:0] regs_gear_pole;
+  output wire [PK_REG_W-1:0] regs_gear_len;
+  output wire [PK_REG_W-1:0] regs_freeze;
+  output wire [PK_REG_W-1:0] regs_ec_cfg;
+  output wire [PK_REG_W-1:0] regs_tr_cfg;
+
+  // ECHO COEFFICIENT WINDOW
+  output wire regs_ec_rd;
+  output wire regs_ec_wr;
+  output wire [PK_EC_IDX_W-1:0] regs_ec_idx;
+  output wire [PK_EC_CW-1:0] regs_ec_wdata;
+  input wire [PK_EC_CW-1:0] ec_rdata;
+  input wire ec_wr_busy;
+
+  // MONITOR
+  input wire mon_capture_take;
+  input wire [PK_BANK_W-1:0] mon_capture_bank;
+  input wire mon_commit_pend;
+  input wire mon_capture_pend;
+  input wire mon_rollback_pend;
+  input wire mon_rmax_pend;
+  input wire mon_commit_done;
+  input wire mon_commit_refused;
+  input wire mon_capture_done;
+  input wire mon_rollback_done;
+  input wire mon_rmax_done;
+  input wire mon_snap_valid;
+  input wire [PK_MSE_W-1:0] mon_good_mse;
+
+  // SEQUENCER, LINE CONDITIONER AND TIMING RECOVERY
+  input wire [PK_SEQ_W-1:0] seq_state;
+  input wire [PK_MSE_W-1:0] seq_mse;
+  input wire [PK_SNR_W-1:0] seq_snr;
+  input wire seq_lock;
+  input wire seq_hold;
+  input wire seq_armed;
+  input wire [PK_AGC_GW-1:0] lc_agc_gain;
+  input wire [PK_BLW_W-1:0] lc_blw_est;
+  input wire [PK_REG_W-1:0] tr_status;
+
+  // EVENTS
+  input wire evt_adc_spacing;
+  input wire evt_adc_missing;
+  input wire evt_tx_spacing;
+  input wire evt_tx_missing;
+  input wire evt_adc_wdog;
+  input wire evt_tx_wdog;
+  input wire evt_sat_lc;
+  input wire evt_sat_ffe;
+  input wire evt_sat_dfe;
+  input wire evt_sat_tail;
+  input wire evt_sat_ec;
+  input wire evt_sat_tr;
+  input wire evt_sat_adapt;
+  input wire evt_project;
+  input wire evt_reject;
+  input wire evt_slip;
+  input wire evt_seq_timeout;
+  input wire evt_relock;
+  input wire evt_rollback_limit;
+  output wire alarm;
 
   // WIDTHS
   localparam integer SHADOW_INDEX_W = $clog2(PK_BANK_WORDS);

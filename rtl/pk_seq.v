@@ -1,52 +1,99 @@
 // Receiver sequencer: states, PRBS synchronization, budgets, lock and rollback supervision.
-`include "pk_consts.vh"
-
 module pk_seq (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              regs_restart,
-    input  wire                              regs_restart_next,
-    input  wire                              cfg_auto_restart,
-    input  wire                              cfg_agc_track,
-    input  wire                              cfg_agc_freeze,
-    input  wire [        PK_MSE_SHIFT_W-1:0] cfg_mse_shift,
-    input  wire [              PK_MSE_W-1:0] cfg_thr_blind,
-    input  wire [              PK_MSE_W-1:0] cfg_thr_handover,
-    input  wire [              PK_MSE_W-1:0] cfg_thr_lock_on,
-    input  wire [              PK_MSE_W-1:0] cfg_thr_lock_off,
-    input  wire [              PK_MSE_W-1:0] cfg_thr_rollback,
-    input  wire [   PK_ROLLBACK_LIMIT_W-1:0] cfg_rollback_limit,
-    input  wire [          PK_AGC_LEN_W-1:0] cfg_agc_len,
-    input  wire [        PK_TRAIN_MIN_W-1:0] cfg_train_min,
-    input  wire [     PK_TRAIN_VERIFY_W-1:0] cfg_train_verify,
-    input  wire [PK_BUDGETS*PK_BUDGET_W-1:0] cfg_budget,
-    input  wire                              dec_strobe,
-    input  wire [              PK_SYM_W-1:0] dec_symbol,
-    input  wire [              PK_ERR_W-1:0] dec_error,
-    input  wire                              adc_wdog_active,
-    input  wire                              adc_wdog_next,
-    input  wire                              tx_wdog_active,
-    input  wire                              tx_wdog_next,
-    input  wire                              mon_rollback_done,
-    input  wire [              PK_MSE_W-1:0] mon_good_mse,
-    output reg                               seq_restart_pulse,
-    output wire                              seq_restart_pulse_next,
-    output wire [              PK_SEQ_W-1:0] seq_state,
-    output wire [             PK_MODE_W-1:0] seq_mode,
-    output wire [              PK_SYM_W-1:0] seq_ref_sym,
-    output wire [              PK_MSE_W-1:0] seq_mse,
-    output wire                              seq_mse_valid,
-    output wire [              PK_SNR_W-1:0] seq_snr,
-    output wire                              seq_lock,
-    output reg                               seq_hold,
-    output reg                               seq_armed,
-    output wire                              seq_rollback_req,
-    output wire                              seq_agc_enable,
-    output wire                              seq_agc_start,
-    output reg                               seq_timeout_evt,
-    output reg                               seq_relock_evt,
-    output reg                               seq_rollback_limit_evt
+    clk,
+    rst_n,
+    regs_restart,
+    regs_restart_next,
+    cfg_auto_restart,
+    cfg_agc_track,
+    cfg_agc_freeze,
+    cfg_mse_shift,
+    cfg_thr_blind,
+    cfg_thr_handover,
+    cfg_thr_lock_on,
+    cfg_thr_lock_off,
+    cfg_thr_rollback,
+    cfg_rollback_limit,
+    cfg_agc_len,
+    cfg_train_min,
+    cfg_train_verify,
+    cfg_budget,
+    dec_strobe,
+    dec_symbol,
+    dec_error,
+    adc_wdog_active,
+    adc_wdog_next,
+    tx_wdog_active,
+    tx_wdog_next,
+    mon_rollback_done,
+    mon_good_mse,
+    seq_restart_pulse,
+    seq_restart_pulse_next,
+    seq_state,
+    seq_mode,
+    seq_ref_sym,
+    seq_mse,
+    seq_mse_valid,
+    seq_snr,
+    seq_lock,
+    seq_hold,
+    seq_armed,
+    seq_rollback_req,
+    seq_agc_enable,
+    seq_agc_start,
+    seq_timeout_evt,
+    seq_relock_evt,
+    seq_rollback_limit_evt
 );
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire regs_restart;
+  input wire regs_restart_next;
+  input wire cfg_auto_restart;
+  input wire cfg_agc_track;
+  input wire cfg_agc_freeze;
+  input wire [PK_MSE_SHIFT_W-1:0] cfg_mse_shift;
+  input wire [PK_MSE_W-1:0] cfg_thr_blind;
+  input wire [PK_MSE_W-1:0] cfg_thr_handover;
+  input wire [PK_MSE_W-1:0] cfg_thr_lock_on;
+  input wire [PK_MSE_W-1:0] cfg_thr_lock_off;
+  input wire [PK_MSE_W-1:0] cfg_thr_rollback;
+  input wire [PK_ROLLBACK_LIMIT_W-1:0] cfg_rollback_limit;
+  input wire [PK_AGC_LEN_W-1:0] cfg_agc_len;
+  input wire [PK_TRAIN_MIN_W-1:0] cfg_train_min;
+  input wire [PK_TRAIN_VERIFY_W-1:0] cfg_train_verify;
+  input wire [PK_BUDGETS*PK_BUDGET_W-1:0] cfg_budget;
+  input wire dec_strobe;
+  input wire [PK_SYM_W-1:0] dec_symbol;
+  input wire [PK_ERR_W-1:0] dec_error;
+  input wire adc_wdog_active;
+  input wire adc_wdog_next;
+  input wire tx_wdog_active;
+  input wire tx_wdog_next;
+  input wire mon_rollback_done;
+  input wire [PK_MSE_W-1:0] mon_good_mse;
+  output reg seq_restart_pulse;
+  output wire seq_restart_pulse_next;
+  output wire [PK_SEQ_W-1:0] seq_state;
+  output wire [PK_MODE_W-1:0] seq_mode;
+  output wire [PK_SYM_W-1:0] seq_ref_sym;
+  output wire [PK_MSE_W-1:0] seq_mse;
+  output wire seq_mse_valid;
+  output wire [PK_SNR_W-1:0] seq_snr;
+  output wire seq_lock;
+  output reg seq_hold;
+  output reg seq_armed;
+  output wire seq_rollback_req;
+  output wire seq_agc_enable;
+  output wire seq_agc_start;
+  output reg seq_timeout_evt;
+  output reg seq_relock_evt;
+  output reg seq_rollback_limit_evt;
 
   localparam integer PRESCALE_W = $clog2(PK_PRESCALE);
   localparam integer COUNT_W = 20;  // decisions in a state or in the hold

@@ -4,20 +4,35 @@ module pk_seq_grid #(
     parameter integer WDOG   = 32,
     parameter integer DATA_W = 12
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              dp_restart,
-    input  wire              in_strobe,
-    input  wire [DATA_W-1:0] in_data,
-    output reg               seq_valid_s1,
-    output reg  [DATA_W-1:0] seq_data_s1,
-    output reg               seq_missing_s1,
-    output reg               seq_spacing_evt,
-    output reg               seq_missing_evt,
-    output reg               seq_wdog_evt,
-    output reg               seq_wdog_active,
-    output wire              seq_wdog_next
+    clk,
+    rst_n,
+    dp_restart,
+    in_strobe,
+    in_data,
+    seq_valid_s1,
+    seq_data_s1,
+    seq_missing_s1,
+    seq_spacing_evt,
+    seq_missing_evt,
+    seq_wdog_evt,
+    seq_wdog_active,
+    seq_wdog_next
 );
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire dp_restart;
+  input wire in_strobe;
+  input wire [DATA_W-1:0] in_data;
+  output reg seq_valid_s1;
+  output reg [DATA_W-1:0] seq_data_s1;
+  output reg seq_missing_s1;
+  output reg seq_spacing_evt;
+  output reg seq_missing_evt;
+  output reg seq_wdog_evt;
+  output reg seq_wdog_active;
+  output wire seq_wdog_next;
 
   localparam integer PHASE_W = $clog2(PERIOD);
   localparam integer WDOG_W = $clog2(WDOG);

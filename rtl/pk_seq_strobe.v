@@ -1,32 +1,57 @@
 // Strobe supervisor for the ADC and transmit streams.
-`include "pk_consts.vh"
-
 module pk_seq_strobe #(
     parameter integer EC_ENABLE = 0
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                dp_restart,
-    input  wire                adc_strobe,
-    input  wire [PK_ADC_W-1:0] adc_sample,
-    input  wire                tx_strobe,
-    input  wire [PK_SYM_W-1:0] tx_symbol,
-    output wire                seq_adc_valid_s1,
-    output wire [PK_ADC_W-1:0] seq_adc_sample_s1,
-    output wire                seq_adc_missing_s1,
-    output wire                seq_tx_valid_s1,
-    output wire [PK_LEV_W-1:0] seq_tx_level_s1,
-    output wire                seq_adc_spacing_evt,
-    output wire                seq_adc_missing_evt,
-    output wire                seq_tx_spacing_evt,
-    output wire                seq_tx_missing_evt,
-    output wire                seq_adc_wdog_evt,
-    output wire                seq_tx_wdog_evt,
-    output wire                seq_adc_wdog_active,
-    output wire                seq_tx_wdog_active,
-    output wire                seq_adc_wdog_next,
-    output wire                seq_tx_wdog_next
+    clk,
+    rst_n,
+    dp_restart,
+    adc_strobe,
+    adc_sample,
+    tx_strobe,
+    tx_symbol,
+    seq_adc_valid_s1,
+    seq_adc_sample_s1,
+    seq_adc_missing_s1,
+    seq_tx_valid_s1,
+    seq_tx_level_s1,
+    seq_adc_spacing_evt,
+    seq_adc_missing_evt,
+    seq_tx_spacing_evt,
+    seq_tx_missing_evt,
+    seq_adc_wdog_evt,
+    seq_tx_wdog_evt,
+    seq_adc_wdog_active,
+    seq_tx_wdog_active,
+    seq_adc_wdog_next,
+    seq_tx_wdog_next
 );
+
+  `include "pk_defs.vh"
+  `include "pk_regmap.vh"
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire dp_restart;
+  input wire adc_strobe;
+  input wire [PK_ADC_W-1:0] adc_sample;
+  input wire tx_strobe;
+  input wire [PK_SYM_W-1:0] tx_symbol;
+  output wire seq_adc_valid_s1;
+  output wire [PK_ADC_W-1:0] seq_adc_sample_s1;
+  output wire seq_adc_missing_s1;
+  output wire seq_tx_valid_s1;
+  output wire [PK_LEV_W-1:0] seq_tx_level_s1;
+  output wire seq_adc_spacing_evt;
+  output wire seq_adc_missing_evt;
+  output wire seq_tx_spacing_evt;
+  output wire seq_tx_missing_evt;
+  output wire seq_adc_wdog_evt;
+  output wire seq_tx_wdog_evt;
+  output wire seq_adc_wdog_active;
+  output wire seq_tx_wdog_active;
+  output wire seq_adc_wdog_next;
+  output wire seq_tx_wdog_next;
 
   // ADC GRID
   pk_seq_grid #(

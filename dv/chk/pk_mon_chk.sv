@@ -1,5 +1,5 @@
 // Bound assertions of the coefficient bank manager.
-`include "pk_consts.vh"
+`include "pk_unit.vh"
 
 module pk_mon_chk #(
     parameter int BIQUAD_ENABLE = 1,

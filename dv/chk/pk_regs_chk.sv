@@ -1,5 +1,5 @@
 // APB4 protocol, error response and request checks for the register block.
-`include "pk_consts.vh"
+`include "pk_unit.vh"
 
 module pk_regs_chk #(
     parameter integer EC_ENABLE = 0

@@ -126,6 +126,8 @@ localparam integer PK_SENS_F = 12;
 localparam integer PK_POLE_EXT = 8;  // extra pole fraction bits kept by the engine
 localparam integer PK_POLE_EXT_W = PK_WORD_W + PK_POLE_EXT;  // S32F30
 localparam integer PK_BANK_AW = 6;  // bank word index
+localparam integer PK_ADAPT_LANES = 6;  // bank words the engine writes per cycle
+localparam integer PK_ADAPT_RD_LANES = 4;  // FFE buffer reads of the engine per cycle
 localparam integer PK_INV_W = 24;  // floor(2^44 / rmax), rmax >= 0.5
 // verilator lint_on VARHIDDEN
 localparam integer PK_ADAPT_KIND_W = 2;  // word group of an update lane slot

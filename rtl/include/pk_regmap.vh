@@ -98,16 +98,12 @@ localparam [11:0] PK_REG_EC_COEF = 12'h400;  // 192 words
 
 // FIELD WIDTHS
 localparam integer PK_CTRL_W = 8;
-localparam integer PK_CURSOR_W = 5;
 localparam integer PK_RMAX_W = 22;  // U22F22
-localparam integer PK_AGC_TARGET_W = 16;
-localparam integer PK_MSE_SHIFT_W = 4;
 localparam integer PK_SNAP_COUNT_W = 16;
 localparam integer PK_ROLLBACK_LIMIT_W = 8;
 localparam integer PK_AGC_LEN_W = 20;
 localparam integer PK_BUDGET_W = 24;  // ticks of 32 cycles
 localparam integer PK_BUDGETS = 5;  // AGC, BLIND, SYNC, TRAIN, DATA
-localparam integer PK_EC_IDX_W = 8;  // word index of the EC coefficient window
 localparam integer PK_EC_WORDS = 192;
 
 // CTRL FIELDS
