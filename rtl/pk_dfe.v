@@ -48,7 +48,7 @@ module pk_dfe #(
   // The loop reads neither the running number nor the reserved TAIL_CFG bits.
   // verilator lint_off UNUSEDSIGNAL
   input wire [PK_NUM_W-1:0] ffe_num;
-  input wire [PK_APB_DW-1:0] cfg_tail;  // TAIL_CFG in force
+  input wire [PK_REG_W-1:0] cfg_tail;  // TAIL_CFG in force
   // verilator lint_on UNUSEDSIGNAL
   input wire [PK_DFE_TAPS-1:0] cfg_mask;
   input wire [PK_DFE_TAPS*PK_DFE_CW-1:0] bank_coef;

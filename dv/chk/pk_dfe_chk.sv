@@ -17,7 +17,7 @@ module pk_dfe_chk #(
     input logic                             tr_sym_fin,
     input logic                             ffe_valid,
     input logic [            PK_LOOP_W-1:0] ffe_y,
-    input logic [            PK_APB_DW-1:0] cfg_tail,
+    input logic [            PK_REG_W-1:0] cfg_tail,
     input logic [          PK_DFE_TAPS-1:0] cfg_mask,
     input logic [PK_DFE_TAPS*PK_DFE_CW-1:0] bank_coef,
     input logic [  PK_TAILS*PK_GAIN_CW-1:0] bank_gain,
@@ -88,7 +88,7 @@ module pk_dfe_chk #(
   logic                             restart_last;
   logic [PK_DFE_TAPS*PK_DFE_CW-1:0] coef_last;
   logic [          PK_DFE_TAPS-1:0] mask_last;
-  logic [            PK_APB_DW-1:0] tail_cfg_last;
+  logic [            PK_REG_W-1:0] tail_cfg_last;
   logic [  PK_TAILS*PK_GAIN_CW-1:0] gain_last;
   logic [   PK_POLES*PK_POLE_W-1:0] pole_last;
   logic                             window_same;
@@ -141,7 +141,7 @@ module pk_dfe_chk #(
   longint win_tail;
   logic tail_exp_valid;
 
-  function automatic bit section_on(logic [PK_APB_DW-1:0] word, int section);
+  function automatic bit section_on(logic [PK_REG_W-1:0] word, int section);
     if (section == PK_TAILS - 1 && BIQUAD_ENABLE == 0) return 0;
     return word[PK_TAIL_T1_EN+section];
   endfunction

@@ -11,8 +11,6 @@ localparam integer PK_REG_W = 32;  // APB data and whole-register width
 localparam integer PK_APB_STRB_W = 4;
 // verilator lint_off VARHIDDEN
 
-localparam integer PK_APB_DW = 32;  // data bus and register width
-localparam integer PK_APB_SW = PK_APB_DW / 8;  // write strobes
 localparam integer PK_APB_PROT_W = 3;
 
 // CONTROL AND STATUS

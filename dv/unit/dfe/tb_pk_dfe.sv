@@ -61,7 +61,7 @@ module tb_pk_dfe #(
   logic                             ffe_valid;
   logic [            PK_LOOP_W-1:0] ffe_y;
   logic [             PK_NUM_W-1:0] ffe_num;
-  logic [            PK_APB_DW-1:0] cfg_tail;
+  logic [            PK_REG_W-1:0] cfg_tail;
   logic [          PK_DFE_TAPS-1:0] cfg_mask;
   logic [PK_DFE_TAPS*PK_DFE_CW-1:0] bank_coef;
   logic [  PK_TAILS*PK_GAIN_CW-1:0] bank_gain;
@@ -126,7 +126,7 @@ module tb_pk_dfe #(
     logic [PK_DFE_TAPS-1:0]           mask;
     logic [PK_TAILS*PK_GAIN_CW-1:0]   gain;
     logic [PK_POLES*PK_POLE_W-1:0]    pole;
-    logic [PK_APB_DW-1:0]             tail_cfg;
+    logic [PK_REG_W-1:0]             tail_cfg;
     longint                           tail;      // T_k
     int                               ord;       // symbol number since reset or restart
   } slot_t;
@@ -189,7 +189,7 @@ module tb_pk_dfe #(
   logic [PK_DFE_TAPS-1:0] mask_now;
   logic [PK_TAILS*PK_GAIN_CW-1:0] gain_now;
   logic [PK_POLES*PK_POLE_W-1:0] pole_now;
-  logic [PK_APB_DW-1:0] tail_cfg_now;
+  logic [PK_REG_W-1:0] tail_cfg_now;
 
   // PHASE KNOBS
   bit spacing_mix;
@@ -315,7 +315,7 @@ module tb_pk_dfe #(
     longint raw, s, acc, total;
     int start, level, limit;
     bit enabled, hit;
-    logic [PK_APB_DW-1:0] config_word;
+    logic [PK_REG_W-1:0] config_word;
 
     config_word = slot[id].tail_cfg;
     limit = int'(config_word[PK_TAIL_SAT_LIMIT_LSB+:PK_TAIL_SAT_LIMIT_W]);
@@ -607,7 +607,7 @@ module tb_pk_dfe #(
 
   function automatic void new_tails();
     tail_kind_e kind;
-    logic [PK_APB_DW-1:0] word;
+    logic [PK_REG_W-1:0] word;
     kind = tail_kind;
     if (kind == TAIL_MIXED) kind = tail_kind_e'(rand_int(TAIL_STABLE, TAIL_SAT));
     for (int i = 0; i < PK_TAILS; i++) gain_now[i*PK_GAIN_CW+:PK_GAIN_CW] = new_gain();

@@ -24,7 +24,7 @@ module mon_bench #(
   localparam longint COMMIT_CYCLES = 8;
   localparam longint RMAX_BUDGET = 64;
   localparam int MAX_REPORTS = 12;
-  localparam int WR_LANES = 4;
+  localparam int WR_LANES = PK_ADAPT_LANES;
   localparam longint PROP_READY = 11;  // adapt_prop to the first boundary that can apply it
 
   localparam int SYM_OFF = 0;
@@ -102,8 +102,7 @@ module mon_bench #(
   logic evt_reject;
 
   pk_mon #(
-      .BIQUAD_ENABLE(BIQUAD_ENABLE),
-      .WR_LANES     (WR_LANES)
+      .BIQUAD_ENABLE(BIQUAD_ENABLE)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -433,7 +433,7 @@ module tb_pk_regs;
     tbl(12'h0B4, K_RW, 32'h3FFF_FFFF, 0);
     tbl(12'h0B8, K_RW, 32'h0FFF_0FFF, 0);
     tbl(12'h0BC, K_RW, 32'hFFFF_FFF3, 0);
-    tbl(12'h0C0, K_RW, 32'hFFFF_FFFF, 0);
+    tbl(12'h0C0, K_RW, 32'hFF01_1F1F, 0);
     tbl(12'h0C4, K_RO, 0, 0);
     tbl(12'h100, K_RO, 0, 32'h003F_FFFF);
     tbl(12'h104, K_RO, 0, 0);
@@ -525,7 +525,7 @@ module tb_pk_regs;
       K_W1C: return (w == widx(A_EVENT)) ? {26'd0, m_event} : {24'd0, m_cause};
       K_CNT: return {16'd0, m_cnt[w-widx(A_CNT)]};
       K_SHADOW: return {{8{m_shadow[w-widx(A_SHADOW)][23]}}, m_shadow[w-widx(A_SHADOW)]};
-      K_EC: return {16'd0, m_ec[w-widx(A_EC)]};
+      K_EC: return {{16{m_ec[w-widx(A_EC)][15]}}, m_ec[w-widx(A_EC)]};
       K_RO: begin
         case (aligned)
           A_BUILD: return build_word();
@@ -970,10 +970,10 @@ module tb_pk_regs;
       wr(A_EC + 12'h004, 32'hFFFF_FFFF, 1'b1);
       rd(A_CTRL, old_value);
     end else begin
-      // Both ends of the window, and only the low half-word is kept
+      // Both ends of the window, the low half-word kept and read sign-extended
       wr(A_EC, 32'hFFFF_8001, 1'b0);
       wr(A_EC + 12'h2FC, 32'h0000_7FFE, 1'b0);
-      rd(A_EC, 32'h0000_8001);
+      rd(A_EC, 32'hFFFF_8001);
       rd(A_EC + 12'h2FC, 32'h0000_7FFE);
       rd(A_EC + 12'h300, 32'd0, 1'b1);
       wr(A_EC + 12'h004, 32'h0000_1234, 1'b1, 4'h3);
