@@ -482,11 +482,16 @@ the region never reaches A:
 * If they fail and CTRL.REJECT_MODE is clear, the poles are projected and
   retested as under "Region test and projection". If the projected set passes,
   A takes P with the projected poles and CNT_PROJECT counts.
-* Otherwise the proposal is rejected. A keeps its value and CNT_REJECT counts.
-  With STATUS.SNAP_VALID set a rollback is armed and lands at boundary k + 3.
-  Without a valid snapshot training continues from A.
+* Otherwise the proposal is rejected and CNT_REJECT counts. A keeps its own
+  poles and takes the FFE, DFE and gain words of P, so training of the other
+  groups goes on. With STATUS.SNAP_VALID set a rollback is armed and lands at
+  boundary k + 3.
 
 Only poles are tested. FFE, DFE and gain words of a proposal always pass.
+Reject mode suits channels whose tail poles stay well inside rmax. On a channel
+that drives a pole to the boundary every outward step is rejected, and with a
+valid snapshot each rejection arms a rollback (counted towards
+ROLLBACK_CFG.LIMIT), so such a channel needs project mode.
 
 Commit and capture
 ~~~~~~~~~~~~~~~~~~
@@ -537,7 +542,8 @@ set that failed:
 #. p1 and p2: a value with |p| > R becomes sign(p) * R.
 #. a2: if |a2| * 2^22 >= R^2, a2 becomes sign(a2) * (ceil(R^2 / 2^22) - 1).
 #. a1: if |a1| * R >= R^2 + a2 * 2^22 (with a2 already projected), |a1| becomes
-   R + floor(a2 * INV / 2^22) - 2, keeping the sign of a1.
+   max(0, R + floor(a2 * INV / 2^22) - 2), keeping the sign of a1. The value
+   can fall below zero only with a2 at its negative bound, where a1 = 0 passes.
 #. The projected set is tested again. It passes or fails as a whole.
 
 rmax must lie in [0.5, 1 - 2^-12], that is 0x200000 to 0x3FFC00. A write
@@ -549,10 +555,14 @@ rmax change
 A write of RMAX sets STATUS.RMAX_PEND. The monitor computes INV for the new
 value, then projects and retests copies of A, P, C and G under it (G and C only
 when they hold a bank). A copy that still fails gets zero poles (p1 = p2 = a1 =
-a2 = 0), which always pass. At the first boundary after all of this is done,
-the new rmax, INV and the four copies are applied together and
-EVENT.RMAX_DONE is set. Until then the old rmax and banks are in force. The
-whole change takes at most 64 cycles before its boundary.
+a2 = 0), which always pass. The copies follow the banks: any change of A, P,
+C or G at a boundary (a rollback, a commit, a snapshot or a proposal) starts
+the projection of the changed banks again, so the copies applied are always
+those of the banks as they stand at the applying boundary. At the first
+boundary after all of this is done, the new rmax, INV and the four copies are
+applied together and EVENT.RMAX_DONE is set. Until then the old rmax and banks
+are in force. The change takes at most 64 cycles after the write or after the
+last bank change, whichever is later.
 
 Snapshots
 ~~~~~~~~~
@@ -571,8 +581,9 @@ latest decision and T = THR_SNAP.
   count being reached and that boundary are not looked at.
 * While snapshots are not running, C and its count are held. Only a rollback
   that lands or a restart discards C.
-* At the boundary of an rmax change, C and G take the projected copies, so no
-  snapshot can hold poles outside the rmax in force.
+* At the boundary of an rmax change, C and G take the projected copies, and a
+  snapshot taken at that boundary takes the projected A, so no snapshot can
+  hold poles outside the rmax in force.
 
 Rollback
 ~~~~~~~~

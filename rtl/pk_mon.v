@@ -506,7 +506,7 @@ module pk_mon #(
   end
 
   assign mon_bank_load = mon_rb_land || mon_commit_take || mon_snap_take || mon_snap_promote ||
-      mon_prop_pass || mon_prop_fix;
+      mon_prop_pass || mon_prop_fix || mon_prop_fail;
   assign mon_rmax_land = mon_rmax_act && mon_inv_valid && (mon_lane_age == LANE_READY[AGE_W-1:0]) &&
       mon_edge;
 
@@ -579,6 +579,10 @@ module pk_mon #(
     if (mon_prop_fix) begin
       mon_a_next = mon_bank_p;
       mon_a_next[POLE_LSB+:POLES_W] = mon_prop_poles;
+    end
+    if (mon_prop_fail) begin
+      mon_a_next = mon_bank_p;
+      mon_a_next[POLE_LSB+:POLES_W] = mon_capture_bank[POLE_LSB+:POLES_W];
     end
   end
 

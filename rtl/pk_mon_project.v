@@ -177,6 +177,8 @@ module pk_mon_project (
   reg  [PK_POLE_W-1:0] mon_a2_s5;
 
   // |a1| becomes R + floor(a2 * INV / 2^22) - 2 and keeps the sign of a1.
+  // With a2 at its negative bound that value can drop below zero, and a1 = 0
+  // is taken instead, because it always passes there.
   assign mon_step   = mon_qsum_s4[QSUM_W-1:PK_POLE_F];
   assign mon_a1_pos = mon_rmax_m2_q + mon_step;
   assign mon_a1_neg = mon_two_mr_q - mon_step;
@@ -185,7 +187,9 @@ module pk_mon_project (
     mon_p1_s5 <= mon_p1_s4;
     mon_p2_s5 <= mon_p2_s4;
     mon_a2_s5 <= mon_a2_s4;
-    if (mon_a1_out_s4) begin
+    if (mon_a1_out_s4 && mon_a1_pos[PK_POLE_W-1]) begin
+      mon_a1_s5 <= {PK_POLE_W{1'b0}};
+    end else if (mon_a1_out_s4) begin
       mon_a1_s5 <= mon_a1_s4[PK_POLE_W-1] ? mon_a1_neg : mon_a1_pos;
     end else begin
       mon_a1_s5 <= mon_a1_s4;
