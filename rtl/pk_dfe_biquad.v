@@ -189,8 +189,8 @@ module pk_dfe_biquad (
   end
 
   // STAGE 6: OUTPUT ROUNDING
-  // rnd(g s, 17) is (g s / 2^16 rounded down, plus one) / 2, with the plus one
-  // as a carry on an extra low bit.
+  // rnd(g s, 17) is (floor(g s / 2^16) + 1) / 2 rounded down, with the plus
+  // one as a carry on an extra low bit.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OSUM_W-1:0] tail_osum = {tail_oh_s5[OH_W-1], tail_oh_s5, 1'b1}
       + {{(OSUM_W - OL_HIGH_W - 1) {tail_ol_s5[OL_HIGH_W-1]}}, tail_ol_s5, 1'b1};

@@ -36,20 +36,24 @@ module pk_dfe_tail (
   reg tail_v1;
   reg tail_v2;
   reg tail_v3;
+  reg tail_v4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_v1 <= 1'b0;
       tail_v2 <= 1'b0;
       tail_v3 <= 1'b0;
+      tail_v4 <= 1'b0;
     end else if (dp_restart) begin
       tail_v1 <= 1'b0;
       tail_v2 <= 1'b0;
       tail_v3 <= 1'b0;
+      tail_v4 <= 1'b0;
     end else begin
       tail_v1 <= tail_start;
       tail_v2 <= tail_v1;
       tail_v3 <= tail_v2;
+      tail_v4 <= tail_v3;
     end
   end
 
@@ -150,24 +154,13 @@ module pk_dfe_tail (
   end
 
   // STAGE 5: OUTPUT ROUNDING
-  // rnd(g s, 17) is (g s / 2^16 rounded down, plus one) / 2. The low half of
-  // g s_high is zero, so g s / 2^16 is g s_high plus the upper bits of g s_low,
-  // and the plus one rides in as a carry on an extra low bit.
-  reg tail_v4;
+  // rnd(g s, 17) is (floor(g s / 2^16) + 1) / 2 rounded down. g s_high sits
+  // 16 bits up, so floor(g s / 2^16) is g s_high plus the upper bits of
+  // g s_low, and the plus one rides in as a carry on an extra low bit.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OSUM_W-1:0] tail_osum = {tail_oh_s4[OH_W-1], tail_oh_s4, 1'b1}
       + {{(OSUM_W - OL_HIGH_W - 1) {tail_ol_s4[OL_HIGH_W-1]}}, tail_ol_s4, 1'b1};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_v4 <= 1'b0;
-    end else if (dp_restart) begin
-      tail_v4 <= 1'b0;
-    end else begin
-      tail_v4 <= tail_v3;
-    end
-  end
 
   always @(posedge clk) begin
     if (tail_v4) begin
