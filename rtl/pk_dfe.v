@@ -62,17 +62,17 @@ module pk_dfe #(
   localparam [2:0] SYM_MAX = 3'd7;
 
   // Schedule bits, bit i high in window cycle i + 1 (the pre cycle is window cycle 0)
-  localparam integer SCHED_LEN = 7;
+  localparam integer SCHED_LEN = 9;
   localparam integer AT_TERMS = 0;
   localparam integer AT_SUM_S3 = 1;
   localparam integer AT_SUM_S4 = 2;
   localparam integer AT_SUM_S5 = 3;
   localparam integer AT_SUM_S6 = 4;
-  localparam integer AT_TAIL_VALID = 2;  // every state ready in window cycle 4
-  localparam integer AT_TAIL_SAT = 3;
-  localparam integer AT_TAIL_PAIR = 4;  // first-order outputs ready in window cycle 5
-  localparam integer AT_TAIL_SUM = 5;  // biquad output ready in window cycle 6
+  localparam integer AT_TAIL_VALID = 4;  // every state ready in window cycle 6
+  localparam integer AT_TAIL_SAT = 5;
+  localparam integer AT_TAIL_PAIR = 6;  // first-order outputs ready in window cycle 7
   localparam integer AT_TAIL_RB = 6;  // request in window cycle 8, after boundary k
+  localparam integer AT_TAIL_SUM = 8;  // biquad output ready in window cycle 9
 
   // SATURATION
   function ovf_loop;
@@ -379,15 +379,15 @@ module pk_dfe #(
   assign dfe_tail_state = {dfe_sb, dfe_s2, dfe_s1};
 
   // TAIL SUM
-  reg [PAIR_W-1:0] dfe_tail_pair_s7;
-  reg [TAIL_SUM_W-1:0] dfe_tail_sum_s8;  // T_k, held until fin
+  reg [PAIR_W-1:0] dfe_tail_pair_s8;
+  reg [TAIL_SUM_W-1:0] dfe_tail_sum_s10;  // T_k, held until fin
 
   always @(posedge clk) begin
     if (dfe_sched_q[AT_TAIL_PAIR]) begin
-      dfe_tail_pair_s7 <= {dfe_o1[PK_TAIL_OUT_W-1], dfe_o1} + {dfe_o2[PK_TAIL_OUT_W-1], dfe_o2};
+      dfe_tail_pair_s8 <= {dfe_o1[PK_TAIL_OUT_W-1], dfe_o1} + {dfe_o2[PK_TAIL_OUT_W-1], dfe_o2};
     end
     if (dfe_sched_q[AT_TAIL_SUM]) begin
-      dfe_tail_sum_s8 <= {dfe_tail_pair_s7[PAIR_W-1], dfe_tail_pair_s7}
+      dfe_tail_sum_s10 <= {dfe_tail_pair_s8[PAIR_W-1], dfe_tail_pair_s8}
           + {{(TAIL_SUM_W - PK_TAIL_OUT_W) {dfe_ob[PK_TAIL_OUT_W-1]}}, dfe_ob};
     end
   end
@@ -428,7 +428,7 @@ module pk_dfe #(
   always @(posedge clk) begin
     if (dfe_fin) begin
       dfe_qsum_s17 <= {{(QSUM_W - SUM_W) {dfe_fb_sum_s6[SUM_W-1]}}, dfe_fb_sum_s6}
-          + {dfe_tail_sum_s8[TAIL_SUM_W-1], dfe_tail_sum_s8};
+          + {dfe_tail_sum_s10[TAIL_SUM_W-1], dfe_tail_sum_s10};
       dfe_b1_plus_s17[TERM_W-1:0] <= {{3{dfe_b1_sign}}, dfe_b1_s2, 1'b0};
       dfe_b1_plus_s17[2*TERM_W-1:TERM_W] <= {{3{dfe_b1_sign}}, dfe_b1_s2, 1'b0}
           + {{2{dfe_b1_sign}}, dfe_b1_s2, 2'b00};

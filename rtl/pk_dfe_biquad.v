@@ -5,134 +5,122 @@ module pk_dfe_biquad (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           dp_restart,
-    input  wire                           tail_start,      // pre strobe of the symbol
-    input  wire [           PK_LEV_W-1:0] tail_input,      // X, with tail_start
-    input  wire [          PK_POLE_W-1:0] tail_a1,         // with tail_start
-    input  wire [          PK_POLE_W-1:0] tail_a2,         // with tail_start
-    input  wire                           tail_enable,     // window cycle 3
-    input  wire [PK_TAIL_SAT_LIMIT_W-1:0] tail_sat_limit,  // window cycle 3
-    input  wire [         PK_GAIN_CW-1:0] tail_gain,       // window cycle 4
-    output reg  [         PK_STATE_W-1:0] tail_state,      // s[k] as used in o[k], from cycle 4
+    input  wire                           tail_start,      // pre strobe, window cycle 0
+    input  wire [           PK_LEV_W-1:0] tail_input,      // X, window cycle 0
+    input  wire [          PK_POLE_W-1:0] tail_a1,         // window cycles 0 and 1
+    input  wire [          PK_POLE_W-1:0] tail_a2,         // window cycles 2 and 3
+    input  wire                           tail_enable,     // window cycle 5
+    input  wire [PK_TAIL_SAT_LIMIT_W-1:0] tail_sat_limit,  // window cycle 5
+    input  wire [         PK_GAIN_CW-1:0] tail_gain,       // window cycles 6 and 7
+    output reg  [         PK_STATE_W-1:0] tail_state,      // s[k] as used in o[k], from cycle 6
     output reg                            tail_sat,
     output reg                            tail_clear,
-    output reg  [      PK_TAIL_OUT_W-1:0] tail_out         // o[k], from cycle 6
+    output reg  [      PK_TAIL_OUT_W-1:0] tail_out         // o[k], from cycle 9
 );
 
   localparam integer HALF_W = PK_STATE_W / 2;
-  localparam integer PP_HIGH_W = PK_POLE_W + HALF_W;
-  localparam integer PP_LOW_W = PK_POLE_W + HALF_W + 1;
+  localparam integer MUL_B_W = HALF_W + 1;  // signed high half or zero-extended low half
+  localparam integer PP_W = PK_POLE_W + MUL_B_W;
   localparam integer PROD_W = PK_POLE_W + PK_STATE_W;
-  localparam integer PSUM_W = PROD_W + 1;
-  localparam integer UPD_W = PSUM_W + 1;
+  localparam integer ACC_W = PROD_W + 1;  // a1 s[k-1] + a2 s[k-2]
+  localparam integer UPD_W = ACC_W + 1;
   localparam integer IN_SH = PK_POLE_F + PK_STATE_F;  // X 2^16 ahead of the rounding shift
   localparam integer NEXT_W = UPD_W - PK_POLE_F;
   localparam integer OH_W = PK_GAIN_CW + HALF_W;
-  localparam integer OL_W = PK_GAIN_CW + HALF_W + 1;
-  localparam integer OL_HIGH_W = OL_W - HALF_W;
-  localparam integer OSUM_W = OH_W + 2;  // g s / 2^16 rounded up by one, plus the carry bit
+  localparam integer OL_HIGH_W = PP_W - HALF_W;
+  localparam integer OSUM_W = OH_W + 2;  // floor(g s / 2^16) + 1, times two
   localparam integer CNT_W = PK_TAIL_SAT_LIMIT_W;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam [UPD_W-1:0] RND_HALF = {{(UPD_W - 1) {1'b0}}, 1'b1} << (PK_POLE_F - 1);
 
-  // STAGE VALIDS
-  reg tail_v1;
-  reg tail_v2;
-  reg tail_v3;
-  reg tail_v4;
-  reg tail_v5;
+  // Window cycles, tail_step_q[i] high in cycle i + 1
+  localparam integer STEPS = 8;
+  localparam integer AT_A1_LOW = 0;  // cycle 1
+  localparam integer AT_A2_HIGH = 1;
+  localparam integer AT_A2_LOW = 2;
+  localparam integer AT_ADD_LAST = 3;
+  localparam integer AT_UPDATE = 4;
+  localparam integer AT_GAIN_HIGH = 5;
+  localparam integer AT_GAIN_LOW = 6;
+  localparam integer AT_OUT = 7;
+
+  // SCHEDULE
+  reg [STEPS-1:0] tail_step_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_v1 <= 1'b0;
-      tail_v2 <= 1'b0;
-      tail_v3 <= 1'b0;
-      tail_v4 <= 1'b0;
-      tail_v5 <= 1'b0;
+      tail_step_q <= {STEPS{1'b0}};
     end else if (dp_restart) begin
-      tail_v1 <= 1'b0;
-      tail_v2 <= 1'b0;
-      tail_v3 <= 1'b0;
-      tail_v4 <= 1'b0;
-      tail_v5 <= 1'b0;
+      tail_step_q <= {STEPS{1'b0}};
     end else begin
-      tail_v1 <= tail_start;
-      tail_v2 <= tail_v1;
-      tail_v3 <= tail_v2;
-      tail_v4 <= tail_v3;
-      tail_v5 <= tail_v4;
+      tail_step_q <= {tail_step_q[STEPS-2:0], tail_start};
     end
   end
 
-  // STAGE 1: PARTIAL PRODUCTS OF a1 s[k-1] AND a2 s[k-2]
-  // A clear zeroes both stored states for the next symbol, while s[k] stays
-  // on the port.
-  reg         [PK_STATE_W-1:0] tail_older;  // s[k-1] as kept for the next symbol
-  wire        [PK_STATE_W-1:0] tail_kept1 = tail_clear ? {PK_STATE_W{1'b0}} : tail_state;
-  wire        [PK_STATE_W-1:0] tail_kept2 = tail_clear ? {PK_STATE_W{1'b0}} : tail_older;
-  wire signed [ PK_POLE_W-1:0] tail_mul_a1 = tail_a1;
-  wire signed [ PK_POLE_W-1:0] tail_mul_a2 = tail_a2;
-  wire signed [    HALF_W-1:0] tail_mul_high1 = tail_kept1[PK_STATE_W-1:HALF_W];
-  wire signed [      HALF_W:0] tail_mul_low1 = {1'b0, tail_kept1[HALF_W-1:0]};
-  wire signed [    HALF_W-1:0] tail_mul_high2 = tail_kept2[PK_STATE_W-1:HALF_W];
-  wire signed [      HALF_W:0] tail_mul_low2 = {1'b0, tail_kept2[HALF_W-1:0]};
+  // SHARED MULTIPLIER
+  // One 24 x 17 product per cycle: a1 and a2 times the high and low halves of
+  // s[k-1] and s[k-2] in cycles 0 to 3, then g s_high, g s_low in cycles 6
+  // and 7. A clear zeroes both stored states for the next symbol, while s[k]
+  // stays on the port.
+  reg [PK_STATE_W-1:0] tail_older;  // s[k-1] as kept for the next symbol
 
-  reg signed  [ PP_HIGH_W-1:0] tail_pp_high1_s1;
-  reg signed  [  PP_LOW_W-1:0] tail_pp_low1_s1;
-  reg signed  [ PP_HIGH_W-1:0] tail_pp_high2_s1;
-  reg signed  [  PP_LOW_W-1:0] tail_pp_low2_s1;
-  reg         [  PK_LEV_W-1:0] tail_input_s1;
+  wire tail_use_a1 = tail_start | tail_step_q[AT_A1_LOW];
+  wire tail_use_a2 = tail_step_q[AT_A2_HIGH] | tail_step_q[AT_A2_LOW];
+  wire tail_use_gain = tail_step_q[AT_GAIN_HIGH] | tail_step_q[AT_GAIN_LOW];
+  wire tail_use_low = tail_step_q[AT_A1_LOW] | tail_step_q[AT_A2_LOW] | tail_step_q[AT_GAIN_LOW];
+  wire tail_use_zero = tail_clear & (tail_use_a1 | tail_use_a2);
+  wire tail_mul_on = tail_use_a1 | tail_use_a2 | tail_use_gain;
+  wire [PK_STATE_W-1:0] tail_source = tail_use_zero ? {PK_STATE_W{1'b0}} :
+      tail_use_a2 ? tail_older : tail_state;
+
+  wire signed [PK_POLE_W-1:0] tail_mul_a = tail_use_gain ?
+      {{(PK_POLE_W - PK_GAIN_CW) {tail_gain[PK_GAIN_CW-1]}}, tail_gain} :
+      tail_use_a2 ? tail_a2 : tail_a1;
+  wire signed [MUL_B_W-1:0] tail_mul_b = tail_use_low ? {1'b0, tail_source[HALF_W-1:0]} :
+      {tail_source[PK_STATE_W-1], tail_source[PK_STATE_W-1:HALF_W]};
+
+  reg signed [PP_W-1:0] tail_pp_q;  // the product of the cycle before
+  reg [PK_LEV_W-1:0] tail_input_q;
 
   always @(posedge clk) begin
+    if (tail_mul_on) begin
+      tail_pp_q <= tail_mul_a * tail_mul_b;
+    end
     if (tail_start) begin
-      tail_pp_high1_s1 <= tail_mul_a1 * tail_mul_high1;
-      tail_pp_low1_s1  <= tail_mul_a1 * tail_mul_low1;
-      tail_pp_high2_s1 <= tail_mul_a2 * tail_mul_high2;
-      tail_pp_low2_s1  <= tail_mul_a2 * tail_mul_low2;
-      tail_input_s1    <= tail_input;
+      tail_input_q <= tail_input;
     end
   end
 
-  // STAGE 2: FULL PRODUCTS
-  reg [  PROD_W-1:0] tail_prod1_s2;
-  reg [  PROD_W-1:0] tail_prod2_s2;
-  reg [PK_LEV_W-1:0] tail_input_s2;
+  // a1 s[k-1] + a2 s[k-2], EXACT
+  // Each partial product joins the sum in the cycle after it leaves the multiplier
+  wire tail_pp_high = tail_step_q[AT_A1_LOW] | tail_step_q[AT_A2_LOW];
+  wire [ACC_W-1:0] tail_pp_term = tail_pp_high ? {tail_pp_q, {HALF_W{1'b0}}} :
+      {{(ACC_W - PP_W) {tail_pp_q[PP_W-1]}}, tail_pp_q};
+  reg [ACC_W-1:0] tail_acc_q;
 
   always @(posedge clk) begin
-    if (tail_v1) begin
-      tail_prod1_s2 <= {tail_pp_high1_s1, {HALF_W{1'b0}}}
-          + {{(PROD_W - PP_LOW_W) {tail_pp_low1_s1[PP_LOW_W-1]}}, tail_pp_low1_s1};
-      tail_prod2_s2 <= {tail_pp_high2_s1, {HALF_W{1'b0}}}
-          + {{(PROD_W - PP_LOW_W) {tail_pp_low2_s1[PP_LOW_W-1]}}, tail_pp_low2_s1};
-      tail_input_s2 <= tail_input_s1;
+    if (tail_step_q[AT_A1_LOW]) begin
+      tail_acc_q <= tail_pp_term;
+    end else if (tail_step_q[AT_A2_HIGH] | tail_step_q[AT_A2_LOW] | tail_step_q[AT_ADD_LAST]) begin
+      tail_acc_q <= tail_acc_q + tail_pp_term;
     end
   end
 
-  // STAGE 3: a1 s[k-1] + a2 s[k-2], EXACT
-  reg [  PSUM_W-1:0] tail_psum_s3;
-  reg [PK_LEV_W-1:0] tail_input_s3;
-
-  always @(posedge clk) begin
-    if (tail_v2) begin
-      tail_psum_s3 <= {tail_prod1_s2[PROD_W-1], tail_prod1_s2}
-          + {tail_prod2_s2[PROD_W-1], tail_prod2_s2};
-      tail_input_s3 <= tail_input_s2;
-    end
-  end
-
-  // STAGE 4: NEGATE, ROUND, ADD THE INPUT, SATURATE
+  // STATE UPDATE: NEGATE, ROUND, ADD THE INPUT, SATURATE
   // X 2^16 sits above the rounded-off bits, so it joins the rounding constant
   // and the update is one subtract.
   wire [UPD_W-1:0] tail_offset = {
-    {(UPD_W - IN_SH - PK_LEV_W) {tail_input_s3[PK_LEV_W-1]}}, tail_input_s3, {IN_SH{1'b0}}
+    {(UPD_W - IN_SH - PK_LEV_W) {tail_input_q[PK_LEV_W-1]}}, tail_input_q, {IN_SH{1'b0}}
   } | RND_HALF;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [UPD_W-1:0] tail_update = tail_offset - {tail_psum_s3[PSUM_W-1], tail_psum_s3};
+  wire [UPD_W-1:0] tail_update = tail_offset - {tail_acc_q[ACC_W-1], tail_acc_q};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NEXT_W-1:0] tail_next = tail_update[UPD_W-1:PK_POLE_F];
   wire tail_ovf =
       tail_next[NEXT_W-1:PK_STATE_W-1] != {(NEXT_W - PK_STATE_W + 1) {tail_next[NEXT_W-1]}};
   wire [PK_STATE_W-1:0] tail_next_sat = tail_ovf ?
       {tail_next[NEXT_W-1], {(PK_STATE_W - 1) {~tail_next[NEXT_W-1]}}} : tail_next[PK_STATE_W-1:0];
+  wire [PK_STATE_W-1:0] tail_kept = tail_clear ? {PK_STATE_W{1'b0}} : tail_state;
 
   // SATURATION WATCH
   reg [CNT_W-1:0] tail_count_q;  // saturated symbols in a row
@@ -152,10 +140,10 @@ module pk_dfe_biquad (
       tail_sat     <= 1'b0;
       tail_clear   <= 1'b0;
       tail_count_q <= {CNT_W{1'b0}};
-    end else if (tail_v3) begin
+    end else if (tail_step_q[AT_UPDATE]) begin
       if (tail_enable) begin
         tail_state   <= tail_next_sat;
-        tail_older   <= tail_kept1;
+        tail_older   <= tail_kept;
         tail_sat     <= tail_ovf;
         tail_clear   <= tail_ovf & tail_limit_hit;
         tail_count_q <= (tail_ovf & ~tail_limit_hit) ? tail_count_inc : {CNT_W{1'b0}};
@@ -169,35 +157,24 @@ module pk_dfe_biquad (
     end
   end
 
-  // STAGE 5: PARTIAL PRODUCTS OF g s[k]
-  wire signed [PK_GAIN_CW-1:0] tail_out_gain = tail_gain;
-  wire signed [    HALF_W-1:0] tail_out_high = tail_state[PK_STATE_W-1:HALF_W];
-  wire signed [      HALF_W:0] tail_out_low = {1'b0, tail_state[HALF_W-1:0]};
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [      OL_W-1:0] tail_ol_full = tail_out_gain * tail_out_low;  // low half drops
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg signed  [      OH_W-1:0] tail_oh_s5;
-  reg         [ OL_HIGH_W-1:0] tail_ol_s5;
+  // OUTPUT ROUNDING
+  // rnd(g s, 17) is (floor(g s / 2^16) + 1) / 2 rounded down, with the plus
+  // one as a carry on an extra low bit.
+  reg [OH_W-1:0] tail_oh_q;  // g s_high
 
   always @(posedge clk) begin
-    if (tail_v4) begin
-      tail_oh_s5 <= tail_out_gain * tail_out_high;
-      tail_ol_s5 <= tail_ol_full[OL_W-1:HALF_W];
+    if (tail_step_q[AT_GAIN_LOW]) begin
+      tail_oh_q <= tail_pp_q[OH_W-1:0];
     end
   end
 
-  // STAGE 6: OUTPUT ROUNDING
-  // rnd(g s, 17) is (floor(g s / 2^16) + 1) / 2 rounded down, with the plus
-  // one as a carry on an extra low bit.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [OSUM_W-1:0] tail_osum = {tail_oh_s5[OH_W-1], tail_oh_s5, 1'b1}
-      + {{(OSUM_W - OL_HIGH_W - 1) {tail_ol_s5[OL_HIGH_W-1]}}, tail_ol_s5, 1'b1};
+  wire [OSUM_W-1:0] tail_osum = {tail_oh_q[OH_W-1], tail_oh_q, 1'b1}
+      + {{(OSUM_W - OL_HIGH_W - 1) {tail_pp_q[PP_W-1]}}, tail_pp_q[PP_W-1:HALF_W], 1'b1};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (tail_v5) begin
+    if (tail_step_q[AT_OUT]) begin
       tail_out <= tail_osum[PK_TAIL_OUT_W+1:2];
     end
   end

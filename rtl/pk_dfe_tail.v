@@ -5,97 +5,100 @@ module pk_dfe_tail (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           dp_restart,
-    input  wire                           tail_start,      // pre strobe of the symbol
-    input  wire [           PK_LEV_W-1:0] tail_input,      // X, with tail_start
-    input  wire [          PK_POLE_W-1:0] tail_pole,       // with tail_start
-    input  wire                           tail_enable,     // window cycle 2
-    input  wire [PK_TAIL_SAT_LIMIT_W-1:0] tail_sat_limit,  // window cycle 2
-    input  wire [         PK_GAIN_CW-1:0] tail_gain,       // window cycle 3
-    output reg  [         PK_STATE_W-1:0] tail_state,      // s[k] as used in o[k], from cycle 3
+    input  wire                           tail_start,      // pre strobe, window cycle 0
+    input  wire [           PK_LEV_W-1:0] tail_input,      // X, window cycle 0
+    input  wire [          PK_POLE_W-1:0] tail_pole,       // window cycles 0 and 1
+    input  wire                           tail_enable,     // window cycle 3
+    input  wire [PK_TAIL_SAT_LIMIT_W-1:0] tail_sat_limit,  // window cycle 3
+    input  wire [         PK_GAIN_CW-1:0] tail_gain,       // window cycles 4 and 5
+    output reg  [         PK_STATE_W-1:0] tail_state,      // s[k] as used in o[k], from cycle 4
     output reg                            tail_sat,
     output reg                            tail_clear,
-    output reg  [      PK_TAIL_OUT_W-1:0] tail_out         // o[k], from cycle 5
+    output reg  [      PK_TAIL_OUT_W-1:0] tail_out         // o[k], from cycle 7
 );
 
   localparam integer HALF_W = PK_STATE_W / 2;
-  localparam integer PP_HIGH_W = PK_POLE_W + HALF_W;
-  localparam integer PP_LOW_W = PK_POLE_W + HALF_W + 1;
+  localparam integer MUL_B_W = HALF_W + 1;  // signed high half or zero-extended low half
+  localparam integer PP_W = PK_POLE_W + MUL_B_W;
   localparam integer PROD_W = PK_POLE_W + PK_STATE_W;
   localparam integer UPD_W = PROD_W + 1;
   localparam integer IN_SH = PK_POLE_F + PK_STATE_F;  // X 2^16 ahead of the rounding shift
   localparam integer NEXT_W = UPD_W - PK_POLE_F;
   localparam integer OH_W = PK_GAIN_CW + HALF_W;
-  localparam integer OL_W = PK_GAIN_CW + HALF_W + 1;
-  localparam integer OL_HIGH_W = OL_W - HALF_W;
-  localparam integer OSUM_W = OH_W + 2;  // g s / 2^16 rounded up by one, plus the carry bit
+  localparam integer OL_HIGH_W = PP_W - HALF_W;
+  localparam integer OSUM_W = OH_W + 2;  // floor(g s / 2^16) + 1, times two
   localparam integer CNT_W = PK_TAIL_SAT_LIMIT_W;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam [UPD_W-1:0] RND_HALF = {{(UPD_W - 1) {1'b0}}, 1'b1} << (PK_POLE_F - 1);
 
-  // STAGE VALIDS
-  reg tail_v1;
-  reg tail_v2;
-  reg tail_v3;
-  reg tail_v4;
+  // Window cycles, tail_step_q[i] high in cycle i + 1
+  localparam integer STEPS = 6;
+  localparam integer AT_POLE_LOW = 0;  // cycle 1
+  localparam integer AT_ADD_LOW = 1;
+  localparam integer AT_UPDATE = 2;
+  localparam integer AT_GAIN_HIGH = 3;
+  localparam integer AT_GAIN_LOW = 4;
+  localparam integer AT_OUT = 5;
+
+  // SCHEDULE
+  reg [STEPS-1:0] tail_step_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_v1 <= 1'b0;
-      tail_v2 <= 1'b0;
-      tail_v3 <= 1'b0;
-      tail_v4 <= 1'b0;
+      tail_step_q <= {STEPS{1'b0}};
     end else if (dp_restart) begin
-      tail_v1 <= 1'b0;
-      tail_v2 <= 1'b0;
-      tail_v3 <= 1'b0;
-      tail_v4 <= 1'b0;
+      tail_step_q <= {STEPS{1'b0}};
     end else begin
-      tail_v1 <= tail_start;
-      tail_v2 <= tail_v1;
-      tail_v3 <= tail_v2;
-      tail_v4 <= tail_v3;
+      tail_step_q <= {tail_step_q[STEPS-2:0], tail_start};
     end
   end
 
-  // STAGE 1: PARTIAL PRODUCTS OF p s[k-1]
-  // A cleared section keeps s[k] for the port and feeds zero to the next symbol
-  wire        [PK_STATE_W-1:0] tail_kept = tail_clear ? {PK_STATE_W{1'b0}} : tail_state;
-  wire signed [ PK_POLE_W-1:0] tail_mul_pole = tail_pole;
-  wire signed [    HALF_W-1:0] tail_mul_high = tail_kept[PK_STATE_W-1:HALF_W];
-  wire signed [      HALF_W:0] tail_mul_low = {1'b0, tail_kept[HALF_W-1:0]};
+  // SHARED MULTIPLIER
+  // One 24 x 17 product per cycle: p s_high, p s_low in cycles 0 and 1, then
+  // g s_high, g s_low in cycles 4 and 5. A cleared section keeps s[k] for the
+  // port and feeds zero to the next symbol.
+  wire tail_use_gain = tail_step_q[AT_GAIN_HIGH] | tail_step_q[AT_GAIN_LOW];
+  wire tail_use_low = tail_step_q[AT_POLE_LOW] | tail_step_q[AT_GAIN_LOW];
+  wire tail_use_zero = tail_clear & (tail_start | tail_step_q[AT_POLE_LOW]);
+  wire tail_mul_on = tail_start | tail_step_q[AT_POLE_LOW] | tail_use_gain;
+  wire [PK_STATE_W-1:0] tail_source = tail_use_zero ? {PK_STATE_W{1'b0}} : tail_state;
 
-  reg signed  [ PP_HIGH_W-1:0] tail_pp_high_s1;
-  reg signed  [  PP_LOW_W-1:0] tail_pp_low_s1;
-  reg         [  PK_LEV_W-1:0] tail_input_s1;
+  wire signed [PK_POLE_W-1:0] tail_mul_a = tail_use_gain ?
+      {{(PK_POLE_W - PK_GAIN_CW) {tail_gain[PK_GAIN_CW-1]}}, tail_gain} : tail_pole;
+  wire signed [MUL_B_W-1:0] tail_mul_b = tail_use_low ? {1'b0, tail_source[HALF_W-1:0]} :
+      {tail_source[PK_STATE_W-1], tail_source[PK_STATE_W-1:HALF_W]};
+
+  reg signed [PP_W-1:0] tail_pp_q;  // the product of the cycle before
+  reg [PK_LEV_W-1:0] tail_input_q;
 
   always @(posedge clk) begin
+    if (tail_mul_on) begin
+      tail_pp_q <= tail_mul_a * tail_mul_b;
+    end
     if (tail_start) begin
-      tail_pp_high_s1 <= tail_mul_pole * tail_mul_high;
-      tail_pp_low_s1  <= tail_mul_pole * tail_mul_low;
-      tail_input_s1   <= tail_input;
+      tail_input_q <= tail_input;
     end
   end
 
-  // STAGE 2: FULL PRODUCT
-  reg [  PROD_W-1:0] tail_prod_s2;
-  reg [PK_LEV_W-1:0] tail_input_s2;
+  // p s[k-1]
+  reg [PROD_W-1:0] tail_acc_q;
 
   always @(posedge clk) begin
-    if (tail_v1) begin
-      tail_prod_s2 <= {tail_pp_high_s1, {HALF_W{1'b0}}}
-          + {{(PROD_W - PP_LOW_W) {tail_pp_low_s1[PP_LOW_W-1]}}, tail_pp_low_s1};
-      tail_input_s2 <= tail_input_s1;
+    if (tail_step_q[AT_POLE_LOW]) begin
+      tail_acc_q <= {tail_pp_q[PROD_W-HALF_W-1:0], {HALF_W{1'b0}}};
+    end else if (tail_step_q[AT_ADD_LOW]) begin
+      tail_acc_q <= tail_acc_q + {{(PROD_W - PP_W) {tail_pp_q[PP_W-1]}}, tail_pp_q};
     end
   end
 
-  // STAGE 3: ROUND, ADD THE INPUT, SATURATE
+  // STATE UPDATE: ROUND, ADD THE INPUT, SATURATE
   // X 2^16 sits above the rounded-off bits, so it joins the rounding constant
   // and the update is one add.
   wire [UPD_W-1:0] tail_offset = {
-    {(UPD_W - IN_SH - PK_LEV_W) {tail_input_s2[PK_LEV_W-1]}}, tail_input_s2, {IN_SH{1'b0}}
+    {(UPD_W - IN_SH - PK_LEV_W) {tail_input_q[PK_LEV_W-1]}}, tail_input_q, {IN_SH{1'b0}}
   } | RND_HALF;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [UPD_W-1:0] tail_update = {tail_prod_s2[PROD_W-1], tail_prod_s2} + tail_offset;
+  wire [UPD_W-1:0] tail_update = {tail_acc_q[PROD_W-1], tail_acc_q} + tail_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NEXT_W-1:0] tail_next = tail_update[UPD_W-1:PK_POLE_F];
   wire tail_ovf =
@@ -119,7 +122,7 @@ module pk_dfe_tail (
       tail_sat     <= 1'b0;
       tail_clear   <= 1'b0;
       tail_count_q <= {CNT_W{1'b0}};
-    end else if (tail_v2) begin
+    end else if (tail_step_q[AT_UPDATE]) begin
       if (tail_enable) begin
         tail_state   <= tail_next_sat;
         tail_sat     <= tail_ovf;
@@ -134,36 +137,25 @@ module pk_dfe_tail (
     end
   end
 
-  // STAGE 4: PARTIAL PRODUCTS OF g s[k]
-  wire signed [PK_GAIN_CW-1:0] tail_out_gain = tail_gain;
-  wire signed [    HALF_W-1:0] tail_out_high = tail_state[PK_STATE_W-1:HALF_W];
-  wire signed [      HALF_W:0] tail_out_low = {1'b0, tail_state[HALF_W-1:0]};
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [      OL_W-1:0] tail_ol_full = tail_out_gain * tail_out_low;  // low half drops
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg signed  [      OH_W-1:0] tail_oh_s4;
-  reg         [ OL_HIGH_W-1:0] tail_ol_s4;
-
-  always @(posedge clk) begin
-    if (tail_v3) begin
-      tail_oh_s4 <= tail_out_gain * tail_out_high;
-      tail_ol_s4 <= tail_ol_full[OL_W-1:HALF_W];
-    end
-  end
-
-  // STAGE 5: OUTPUT ROUNDING
+  // OUTPUT ROUNDING
   // rnd(g s, 17) is (floor(g s / 2^16) + 1) / 2 rounded down. g s_high sits
   // 16 bits up, so floor(g s / 2^16) is g s_high plus the upper bits of
   // g s_low, and the plus one rides in as a carry on an extra low bit.
+  reg [OH_W-1:0] tail_oh_q;  // g s_high
+
+  always @(posedge clk) begin
+    if (tail_step_q[AT_GAIN_LOW]) begin
+      tail_oh_q <= tail_pp_q[OH_W-1:0];
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [OSUM_W-1:0] tail_osum = {tail_oh_s4[OH_W-1], tail_oh_s4, 1'b1}
-      + {{(OSUM_W - OL_HIGH_W - 1) {tail_ol_s4[OL_HIGH_W-1]}}, tail_ol_s4, 1'b1};
+  wire [OSUM_W-1:0] tail_osum = {tail_oh_q[OH_W-1], tail_oh_q, 1'b1}
+      + {{(OSUM_W - OL_HIGH_W - 1) {tail_pp_q[PP_W-1]}}, tail_pp_q[PP_W-1:HALF_W], 1'b1};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (tail_v4) begin
+    if (tail_step_q[AT_OUT]) begin
       tail_out <= tail_osum[PK_TAIL_OUT_W+1:2];
     end
   end
