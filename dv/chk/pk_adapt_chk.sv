@@ -28,16 +28,16 @@ module pk_adapt_chk #(
   localparam int PROP_FIRST = 10;
   localparam int PROP_LAST = 16;
 
-  int unsigned chk_fail_count = 0;
+  int unsigned       chk_fail_count = 0;
 
   // BOUNDARY AGE
   // age is i in cycle b + i after the boundary pulse in cycle b.
-  int       age;
-  logic     prop_seen;
-  logic     sat_seen;
-  logic     other_seen;  // a word other than a pole was written
-  logic     bnd_valid;
-  logic [7:0] pre_hist;  // bit i: pre i + 1 cycles ago
+  int                age;
+  logic              prop_seen;
+  logic              sat_seen;
+  logic              other_seen;  // a word other than a pole was written
+  logic              bnd_valid;
+  logic        [7:0] pre_hist;  // bit i: pre i + 1 cycles ago
 
   always_ff @(posedge clk) begin
     if (!rst_n || dp_restart) begin

@@ -149,9 +149,7 @@ module tb_pk_adapt #(
   bind pk_adapt pk_adapt_chk #(
       .TR_ENABLE    (TR_ENABLE),
       .BIQUAD_ENABLE(BIQUAD_ENABLE)
-  ) u_chk (
-      .*
-  );
+  ) u_chk (.*);
 
   // RANDOM NUMBERS
   // xorshift64*, so the run does not depend on the simulator's generator.
@@ -383,8 +381,8 @@ module tb_pk_adapt #(
       end
       3: begin
         ph_name = "slips";
-        ph_p16 = 250;
-        ph_p48 = 150;
+        ph_p16  = 250;
+        ph_p48  = 150;
         ph_syms = 500;
       end
       4: begin
@@ -533,7 +531,7 @@ module tb_pk_adapt #(
     cfg_gear_len = {10'(urange(0, 3)), 10'(urange(0, 2)), 10'(urange(0, 2))};
     cfg_freeze = '0;
     if (ph_freeze != 0 || chance(100)) begin
-      cfg_freeze[11:0] = 12'(urange(200, 1200));
+      cfg_freeze[11:0]  = 12'(urange(200, 1200));
       cfg_freeze[27:16] = 12'(urange(0, 12));
     end
   endtask
@@ -551,7 +549,7 @@ module tb_pk_adapt #(
     cfg_gear_len = {10'd2, 10'd1, 10'd1};
     cfg_freeze = '0;
     if (ph_freeze != 0) begin
-      cfg_freeze[11:0] = 12'(urange(300, 900));
+      cfg_freeze[11:0]  = 12'(urange(300, 900));
       cfg_freeze[27:16] = 12'(urange(1, 10));
     end
   endtask
@@ -661,10 +659,10 @@ module tb_pk_adapt #(
     for (int i = 0; i < 3; i++) begin
       if (k == 0) begin
         s_prev[i] = 0;
-        zero[i] = 1'b1;
+        zero[i]   = 1'b1;
       end else begin
         s_prev[i] = sym_clear[k-1][i] ? 0 : sym_s[k-1][i];
-        zero[i] = sym_clear[k-1][i] || m_rb_zero;
+        zero[i]   = sym_clear[k-1][i] || m_rb_zero;
       end
     end
     m_rb_zero = 1'b0;
@@ -683,7 +681,7 @@ module tb_pk_adapt #(
 
     sig1 = 0;
     if (en[0]) begin
-      raw = (s_prev[0] >>> 4) + rnd_by(p1 * sig1_prev, 22);
+      raw  = (s_prev[0] >>> 4) + rnd_by(p1 * sig1_prev, 22);
       sig1 = sat_to(raw, 32);
       if (sig1 != raw) begin
         sat = 1'b1;
@@ -692,7 +690,7 @@ module tb_pk_adapt #(
     end
     sig2 = 0;
     if (en[1]) begin
-      raw = (s_prev[1] >>> 4) + rnd_by(p2 * sig2_prev, 22);
+      raw  = (s_prev[1] >>> 4) + rnd_by(p2 * sig2_prev, 22);
       sig2 = sat_to(raw, 32);
       if (sig2 != raw) begin
         sat = 1'b1;
@@ -701,7 +699,7 @@ module tb_pk_adapt #(
     end
     alpha = 0;
     if (en[2]) begin
-      raw = rnd_by(-a1 * alf1_prev - a2 * alf2_prev, 22) - (s_prev[2] >>> 4);
+      raw   = rnd_by(-a1 * alf1_prev - a2 * alf2_prev, 22) - (s_prev[2] >>> 4);
       alpha = sat_to(raw, 32);
       if (alpha != raw) begin
         sat = 1'b1;
@@ -809,7 +807,7 @@ module tb_pk_adapt #(
   // UPDATE MODEL
   // The update of symbol k, applied to A as it stands after boundary k + 1.
   task automatic model_update(int k, longint bcyc);
-    bit en_tail[3];
+    bit en_tail  [3];
     bit any;
     bit skip;
     bit word_sat;
@@ -896,14 +894,14 @@ module tb_pk_adapt #(
         end else begin
           int pole;
           pole = word - PK_BK_P1;
-          sh = sym_sh[k][3];
-          raw = bank_a[word] * 256 + m_x[pole] + rnd_by(e * sym_h[k][pole] * 1024, sh);
-          ext = sat_to(raw, 32);
+          sh   = sym_sh[k][3];
+          raw  = bank_a[word] * 256 + m_x[pole] + rnd_by(e * sym_h[k][pole] * 1024, sh);
+          ext  = sat_to(raw, 32);
           if (ext != raw) begin
             word_sat = 1'b1;
             if (exp_make) cov_sat_word[3]++;
           end
-          exp_val[word] = ext >>> 8;
+          exp_val[word]   = ext >>> 8;
           exp_xprop[pole] = ext & 255;
         end
       end
@@ -921,8 +919,9 @@ module tb_pk_adapt #(
     if (exp_make && !exp_prop_seen) fail($sformatf("symbol %0d: proposal missing", exp_k));
     else n_pass++;
     if (exp_sat_count != (exp_sat ? 1 : 0)) begin
-      fail($sformatf("symbol %0d: %0d saturation events, expected %0d", exp_k, exp_sat_count,
-                     exp_sat ? 1 : 0));
+      fail($sformatf(
+           "symbol %0d: %0d saturation events, expected %0d", exp_k, exp_sat_count, exp_sat ? 1 : 0
+           ));
     end else begin
       n_pass++;
     end
@@ -945,7 +944,7 @@ module tb_pk_adapt #(
     pick = urange(0, 999);
     if (pick < ph_ev_rb) begin
       rollback = 1'b1;
-      reload = 1'b1;
+      reload   = 1'b1;
       for (int word = 0; word < WORDS; word++) next_a[word] = bank_g[word];
       cov_rollback++;
     end else if (pick < ph_ev_rb + ph_ev_commit) begin
@@ -992,7 +991,7 @@ module tb_pk_adapt #(
     if (rollback) begin
       if (j >= 1) sym_drop[j-1] = 1'b1;
       sym_drop[j] = 1'b1;
-      m_rb_zero = 1'b1;
+      m_rb_zero   = 1'b1;
     end
 
     // the new A is in force from the next cycle, the update reads it
@@ -1099,11 +1098,11 @@ module tb_pk_adapt #(
       if (offset == PRE_TO_FIN) begin
         tr_sym_fin = 1'b1;
         tr_sym_num = 8'(2 * k + 1);
-        seq_state = 3'(sym_state[k]);
+        seq_state  = 3'(sym_state[k]);
       end
       if (offset == PRE_TO_FIN - 1) begin
         tr_ip_valid = 1'b1;
-        tr_ip_num = 8'(2 * k + 1);
+        tr_ip_num   = 8'(2 * k + 1);
         tr_ip_value = 16'(vals[2*k+1]);
       end
     end
@@ -1155,8 +1154,15 @@ module tb_pk_adapt #(
         if (!exp_active || !exp_writes) begin
           fail($sformatf("unexpected write of word %0d", word));
         end else if (data != exp_val[word]) begin
-          fail($sformatf("symbol %0d word %0d written %0d, expected %0d (A %0d, e %0d)", exp_k,
-                         word, data, exp_val[word], bank_a[word], sym_e[exp_k]));
+          fail($sformatf(
+               "symbol %0d word %0d written %0d, expected %0d (A %0d, e %0d)",
+               exp_k,
+               word,
+               data,
+               exp_val[word],
+               bank_a[word],
+               sym_e[exp_k]
+               ));
         end else begin
           n_pass++;
         end
@@ -1165,9 +1171,15 @@ module tb_pk_adapt #(
     end
     if (adapt_prop) begin
       if (!exp_active || !exp_make) begin
-        fail($sformatf("unexpected proposal (symbol %0d, active %0d, writes %0d, frozen %0d, drop %0d, spacing %0d)",
-                       exp_k, exp_active, exp_writes, sym_frozen[exp_k], sym_drop[exp_k],
-                       sym_spacing[exp_k+1]));
+        fail($sformatf(
+             "unexpected proposal (symbol %0d, active %0d, writes %0d, frozen %0d, drop %0d, spacing %0d)",
+             exp_k,
+             exp_active,
+             exp_writes,
+             sym_frozen[exp_k],
+             sym_drop[exp_k],
+             sym_spacing[exp_k+1]
+             ));
       end else if (exp_prop_seen) begin
         fail("second proposal");
       end else if (cyc < exp_b + PROP_FIRST || cyc > exp_b + PROP_LAST) begin
@@ -1178,13 +1190,18 @@ module tb_pk_adapt #(
         for (int word = 0; word < WORDS; word++) begin
           if (bank_p[word] != exp_val[word]) begin
             same = 1'b0;
-            fail($sformatf("symbol %0d proposal word %0d is %0d, expected %0d", exp_k, word,
-                           bank_p[word], exp_val[word]));
+            fail($sformatf(
+                 "symbol %0d proposal word %0d is %0d, expected %0d",
+                 exp_k,
+                 word,
+                 bank_p[word],
+                 exp_val[word]
+                 ));
           end
         end
         if (same) n_pass++;
         exp_prop_seen = 1'b1;
-        prop_pending = 1'b1;
+        prop_pending  = 1'b1;
         for (int word = 0; word < WORDS; word++) prop_val[word] = exp_val[word];
         for (int p = 0; p < 4; p++) prop_xprop[p] = exp_xprop[p];
         cov_props++;
@@ -1201,7 +1218,7 @@ module tb_pk_adapt #(
   // END OF CYCLE
   task automatic end_cycle();
     if (dp_restart) begin
-      exp_active = 1'b0;
+      exp_active   = 1'b0;
       prop_pending = 1'b0;
     end
     if (bnd_now) begin
@@ -1288,7 +1305,7 @@ module tb_pk_adapt #(
       if (TR_ENABLE != 0) cfg_cursor = 5'(urange(0, 31));
       // every phase starts from a restart
       restart_left = 3;
-      seg_active = 1'b0;
+      seg_active   = 1'b0;
       do begin
         @(posedge clk);
         #0.2;
@@ -1322,11 +1339,11 @@ module tb_pk_adapt #(
       cyc++;
       if (!rst_n) begin
         if (exp_active) cov_restart_mid++;
-        exp_active = 1'b0;
+        exp_active   = 1'b0;
         prop_pending = 1'b0;
         for (int p = 0; p < 4; p++) m_x[p] = 0;
         restart_left = 3;
-        seg_active = 1'b0;
+        seg_active   = 1'b0;
       end
       drive_cycle();
       mon_bank_a = pack_bank();
@@ -1347,13 +1364,15 @@ module tb_pk_adapt #(
     $display("coverage: proposals by state BLIND %0d SYNC %0d TRAIN %0d DATA %0d, others %0d",
              cov_state_upd[2], cov_state_upd[3], cov_state_upd[4], cov_state_upd[5],
              cov_state_upd[0] + cov_state_upd[1] + cov_state_upd[6] + cov_state_upd[7]);
-    $display("coverage: word saturation ffe %0d dfe %0d gain %0d pole %0d, sigma %0d alpha %0d h %0d",
-             cov_sat_word[0], cov_sat_word[1], cov_sat_word[2], cov_sat_word[3], cov_sat_sig,
-             cov_sat_alpha, cov_sat_h);
+    $display(
+        "coverage: word saturation ffe %0d dfe %0d gain %0d pole %0d, sigma %0d alpha %0d h %0d",
+        cov_sat_word[0], cov_sat_word[1], cov_sat_word[2], cov_sat_word[3], cov_sat_sig,
+        cov_sat_alpha, cov_sat_h);
     $display("coverage: saturation events %0d, repeated root windows %0d, split after %0d",
              cov_sat_evt, cov_root_merge, cov_root_split);
-    $display("coverage: writes %0d, negative interpolants %0d, cursor holds %0d, restarts mid-update %0d",
-             cov_writes, cov_neg_interp, cov_cursor_hold, cov_restart_mid);
+    $display(
+        "coverage: writes %0d, negative interpolants %0d, cursor holds %0d, restarts mid-update %0d",
+        cov_writes, cov_neg_interp, cov_cursor_hold, cov_restart_mid);
     if (chk_fails != 0) begin
       n_fail += chk_fails;
       $display("checker failures: %0d", chk_fails);
