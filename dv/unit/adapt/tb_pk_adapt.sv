@@ -250,6 +250,7 @@ module tb_pk_adapt #(
   longint sym_pre[MAXK];
   int sym_spacing[MAXK];  // to the next pre, fixed at this pre
   int sym_tail_off[MAXK];
+  int sym_early[MAXK];  // interpolant 2k + 2 this many cycles before the next pre
   longint vals[MAXN];  // interpolant values by number
   int lev[MAXK];
   int sym_state[MAXK];
@@ -332,6 +333,7 @@ module tb_pk_adapt #(
   int cov_writes;
   int cov_neg_interp;
   int cov_cursor_hold;
+  int cov_early;
 
   task automatic fail(string what);
     n_fail++;
@@ -339,6 +341,11 @@ module tb_pk_adapt #(
       n_print++;
       $display("FAIL cycle %0d (%s): %s", cyc, ph_name, what);
     end
+  endtask
+
+  task automatic check_cover(string what, int count);
+    if (count == 0) fail($sformatf("cover point not reached: %s", what));
+    else n_pass++;
   endtask
 
   // PHASES
@@ -1049,12 +1056,15 @@ module tb_pk_adapt #(
     sym_spacing[k] = spacing;
     last_spacing = spacing;
     next_pre = cyc + spacing;
+    sym_early[k] = (spacing >= 32 && chance(300)) ? urange(1, spacing - PRE_TO_FIN - 1) : 0;
 
     tr_sym_pre = 1'b1;
     tr_sym_num = 8'(2 * k + 1);
-    tr_ip_valid = 1'b1;
-    tr_ip_num = 8'(2 * k);
-    tr_ip_value = 16'(vals[2*k]);
+    if (k == 0 || sym_early[k-1] == 0) begin
+      tr_ip_valid = 1'b1;
+      tr_ip_num   = 8'(2 * k);
+      tr_ip_value = 16'(vals[2*k]);
+    end
     nk++;
     ph_done++;
   endtask
@@ -1104,6 +1114,13 @@ module tb_pk_adapt #(
         tr_ip_valid = 1'b1;
         tr_ip_num   = 8'(2 * k + 1);
         tr_ip_value = 16'(vals[2*k+1]);
+      end
+      if (sym_early[k] > 0 && offset == sym_spacing[k] - sym_early[k]) begin
+        // an early interpolant waits in the FFE buffer
+        tr_ip_valid = 1'b1;
+        tr_ip_num   = 8'(2 * k + 2);
+        tr_ip_value = 16'(vals[2*k+2]);
+        cov_early++;
       end
     end
     for (int k = (nk > 4 ? nk - 4 : 0); k < nk; k++) begin
@@ -1373,6 +1390,38 @@ module tb_pk_adapt #(
     $display(
         "coverage: writes %0d, negative interpolants %0d, cursor holds %0d, restarts mid-update %0d",
         cov_writes, cov_neg_interp, cov_cursor_hold, cov_restart_mid);
+    check_cover("proposals", cov_props);
+    check_cover("taken proposals", cov_take);
+    check_cover("taken proposals with extra pole bits", cov_take_x);
+    check_cover("projected proposals", cov_project);
+    check_cover("rejected proposals", cov_reject);
+    check_cover("rollbacks", cov_rollback);
+    check_cover("commits", cov_commit);
+    check_cover("rmax changes", cov_rmax);
+    check_cover("extra pole bits cleared", cov_reload_x);
+    check_cover("slip skips", cov_skip);
+    check_cover("rollback drops", cov_drop);
+    check_cover("frozen symbols", cov_frozen);
+    check_cover("hold symbols", cov_hold);
+    check_cover("section clears", cov_clear);
+    for (int g = 0; g < 4; g++) check_cover($sformatf("gear %0d", g), cov_gear[g]);
+    for (int g = 0; g < 4; g++) check_cover($sformatf("group %0d", g), cov_group[g]);
+    for (int st = PK_SEQ_BLIND; st <= PK_SEQ_DATA; st++) begin
+      check_cover($sformatf("proposals in state %0d", st), cov_state_upd[st]);
+    end
+    for (int g = 0; g < 4; g++) check_cover($sformatf("word saturation %0d", g), cov_sat_word[g]);
+    check_cover("sigma saturation", cov_sat_sig);
+    check_cover("h saturation", cov_sat_h);
+    check_cover("saturation events", cov_sat_evt);
+    check_cover("restarts mid-update", cov_restart_mid);
+    check_cover("negative interpolant numbers", cov_neg_interp);
+    check_cover("early interpolants", cov_early);
+    if (BIQUAD_ENABLE != 0) begin
+      check_cover("alpha saturation", cov_sat_alpha);
+      check_cover("repeated root windows", cov_root_merge);
+      check_cover("split roots after a repeated root", cov_root_split);
+    end
+    if (TR_ENABLE != 0) check_cover("cursor holds", cov_cursor_hold);
     if (chk_fails != 0) begin
       n_fail += chk_fails;
       $display("checker failures: %0d", chk_fails);
