@@ -6,69 +6,128 @@ TOP_RTL_DEPS = $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh)
 TOP_CHK := $(wildcard dv/chk/*.sv)
 TOP_TB := dv/model/pk_ref_pkg.sv dv/tb/pk_apb_bfm.sv dv/tb/pk_tx_bfm.sv dv/tb/pk_channel_bfm.sv \
 	dv/tb/pk_tb_top.sv
-TOP_TB_DEPS := $(TOP_TB) dv/tb/pk_tb_lib.svh $(wildcard dv/tests/*.sv) dv/mk/top.mk
+TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/model/*.svh) dv/tb/pk_tb_lib.svh $(wildcard dv/tests/*.sv) \
+	dv/mk/top.mk
 TOP_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -j 2 \
-	+incdir+rtl/include +incdir+dv/tb +incdir+dv/tests \
+	--output-split 20000 --output-split-cfuncs 2000 \
+	+incdir+rtl/include +incdir+dv/tb +incdir+dv/tests +incdir+dv/model \
 	--x-assign unique --x-initial unique --top-module pk_tb_top
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7 +verilator+error+limit+1000
 
-# test name, build (biquad 1 or 0), seed
-TOP_TESTS := \
-	main_clean:1:11 main_noise:1:12 main_impulse:1:13 main_agc:1:14 main_saturate:1:16 \
-	cursor_masks:1:21 \
-	apb_regs:1:31 apb_errors:1:32 apb_commit:1:33 apb_capture:1:34 \
-	reset_hard:1:41 reset_soft:1:42 \
-	strobe_offgrid:1:51 strobe_missing:1:52 strobe_stop_data:1:53 strobe_stop_agc:1:54 \
-	strobe_budget:1:55 \
-	bank_restart:1:61 bank_rollback_cmd:1:62 bank_rollback_mse:1:63 bank_relock:1:64 \
-	bank_rmax:1:65 \
-	main_clean:0:15 cursor_masks:0:22 apb_regs:0:35 apb_errors:0:36 bank_rmax:0:66
+# Builds are named EC_ENABLE_TR_ENABLE_BIQUAD_ENABLE
+TOP_CONFIGS := 0_0_1 0_0_0 1_0_1 0_1_1 1_1_1
 
-BQ ?= 1
+# test name, build, seed
+TOP_TESTS := \
+	main_clean:0_0_1:11 main_noise:0_0_1:12 main_impulse:0_0_1:13 main_agc:0_0_1:14 \
+	main_saturate:0_0_1:16 \
+	cursor_masks:0_0_1:21 \
+	apb_regs:0_0_1:31 apb_errors:0_0_1:32 apb_commit:0_0_1:33 apb_capture:0_0_1:34 \
+	reset_hard:0_0_1:41 reset_soft:0_0_1:42 \
+	strobe_offgrid:0_0_1:51 strobe_missing:0_0_1:52 strobe_stop_data:0_0_1:53 \
+	strobe_stop_agc:0_0_1:54 strobe_budget:0_0_1:55 \
+	bank_restart:0_0_1:61 bank_rollback_cmd:0_0_1:62 bank_rollback_mse:0_0_1:63 \
+	bank_relock:0_0_1:64 bank_rmax:0_0_1:65 \
+	main_clean:0_0_0:15 cursor_masks:0_0_0:22 apb_regs:0_0_0:35 apb_errors:0_0_0:36 \
+	bank_rmax:0_0_0:66 \
+	ec_converge:1_0_1:71 ec_window:1_0_1:72 ec_tx_faults:1_0_1:73 ec_reset:1_0_1:74 \
+	main_clean:1_0_1:75 apb_regs:1_0_1:76 \
+	tr_acquire_phase:0_1_1:81 tr_acquire_fast:0_1_1:82 tr_acquire_slow:0_1_1:83 \
+	tr_slip:0_1_1:84 tr_cursor_slips:0_1_1:85 tr_drift:0_1_1:86 apb_regs:0_1_1:87 \
+	tr_acquire_fast:1_1_1:91 tr_acquire_slow:1_1_1:92 tr_slip:1_1_1:93 tr_cursor_slips:1_1_1:94 \
+	tr_drift:1_1_1:95 ec_converge:1_1_1:96
+
+# Long versions, outside the per-landing run
+TOP_LONG_TESTS := \
+	ec_converge:1_0_1:171 ec_tx_faults:1_0_1:173 \
+	tr_acquire_fast:0_1_1:182 tr_acquire_slow:0_1_1:183 tr_slip:0_1_1:184 \
+	tr_cursor_slips:0_1_1:185 tr_drift:0_1_1:186 \
+	tr_acquire_fast:1_1_1:191 tr_acquire_slow:1_1_1:192 tr_slip:1_1_1:193 tr_drift:1_1_1:195
+TOP_LONG_ARGS := +LEN=20
+
+CONFIG ?= 0_0_1
 TEST ?= main_clean
 SEED ?= 1
 TOP_ARGS ?=
 
-.PHONY: test_top test_top_one top_build
+.PHONY: test_top test_top_long test_top_one top_build
 
 TEST_TARGETS += test_top
 
-# The two builds run one after the other, so the build never uses more than two jobs
-define top_verilate
-	@mkdir -p $(TOP_BUILD)/bq$(1)
-	verilator $(TOP_VFLAGS) +define+PK_BIQUAD_ENABLE=$(1) -Mdir $(TOP_BUILD)/bq$(1) -o Vpk_tb_top \
-	  $(TOP_TB) $(TOP_RTL_ARGS) $(TOP_CHK) > $(TOP_BUILD)/bq$(1).build.log 2>&1 \
-	  || { tail -40 $(TOP_BUILD)/bq$(1).build.log; exit 1; }
-endef
+top_bin = $(TOP_BUILD)/b$(1)/Vpk_tb_top
 
-$(TOP_BUILD)/bq1/Vpk_tb_top: $(TOP_RTL_DEPS) $(TOP_TB_DEPS) $(TOP_CHK)
-	$(call top_verilate,1)
+# The defines select the build, so every configuration has its own object folder and a
+# change of the RTL or the testbench rebuilds each configuration once.
+$(TOP_BUILD)/b%/Vpk_tb_top: $(TOP_RTL_DEPS) $(TOP_TB_DEPS) $(TOP_CHK)
+	@mkdir -p $(TOP_BUILD)/b$*
+	@b=$*; ec=$${b%%_*}; rest=$${b#*_}; tr=$${rest%%_*}; bq=$${rest#*_}; \
+	echo "verilate top EC_ENABLE=$$ec TR_ENABLE=$$tr BIQUAD_ENABLE=$$bq"; \
+	verilator $(TOP_VFLAGS) +define+PK_EC_ENABLE=$$ec +define+PK_TR_ENABLE=$$tr \
+	  +define+PK_BIQUAD_ENABLE=$$bq -Mdir $(TOP_BUILD)/b$* -o Vpk_tb_top \
+	  $(TOP_TB) $(TOP_RTL_ARGS) $(TOP_CHK) > $(TOP_BUILD)/b$*.build.log 2>&1 \
+	  || { tail -40 $(TOP_BUILD)/b$*.build.log; rm -f $@; exit 1; }
 
-$(TOP_BUILD)/bq0/Vpk_tb_top: $(TOP_RTL_DEPS) $(TOP_TB_DEPS) $(TOP_CHK) | $(TOP_BUILD)/bq1/Vpk_tb_top
-	$(call top_verilate,0)
+top_build: $(foreach c,$(TOP_CONFIGS),$(call top_bin,$(c)))
 
-top_build: $(TOP_BUILD)/bq1/Vpk_tb_top $(TOP_BUILD)/bq0/Vpk_tb_top
-
-test_top: top_build
-	@mkdir -p $(TOP_BUILD)/logs; pass=0; failed=0; \
-	for t in $(TOP_TESTS); do \
-	  name=$${t%%:*}; rest=$${t#*:}; bq=$${rest%%:*}; seed=$${rest#*:}; \
-	  log=$(TOP_BUILD)/logs/$$name.bq$$bq.log; \
-	  if timeout 600 $(TOP_BUILD)/bq$$bq/Vpk_tb_top +TEST=$$name +SEED=$$seed $(TOP_RUN_FLAGS) \
-	       $(TOP_ARGS) > $$log 2>&1 && grep -q "^PASS $$name" $$log; then \
-	    echo "PASS $$name.bq$$bq"; pass=$$((pass + 1)); \
+# Builds run one after the other inside the recipe, so a run never takes more than two jobs
+# and a build that fails only fails its own tests.
+define top_run_list
+	@mkdir -p $(TOP_BUILD)/logs; pass=0; failed=0; broken=""; \
+	for c in $(sort $(foreach t,$(1),$(word 2,$(subst :, ,$(t))))); do \
+	  $(MAKE) --no-print-directory $(TOP_BUILD)/b$$c/Vpk_tb_top || broken="$$broken $$c"; \
+	done; \
+	for t in $(1); do \
+	  name=$${t%%:*}; rest=$${t#*:}; cfg=$${rest%%:*}; seed=$${rest#*:}; \
+	  log=$(TOP_BUILD)/logs/$$name.$$cfg$(2).log; \
+	  if [[ " $$broken " == *" $$cfg "* ]]; then \
+	    echo "FAIL $$name.$$cfg (build $$cfg failed, see $(TOP_BUILD)/b$$cfg.build.log)"; \
+	    failed=$$((failed + 1)); \
+	  elif timeout $(3) $(TOP_BUILD)/b$$cfg/Vpk_tb_top +TEST=$$name +SEED=$$seed \
+	       $(TOP_RUN_FLAGS) $(4) $(TOP_ARGS) > $$log 2>&1 && grep -q "^PASS $$name" $$log; then \
+	    echo "PASS $$name.$$cfg"; pass=$$((pass + 1)); \
 	  else \
-	    echo "FAIL $$name.bq$$bq (see $$log)"; failed=$$((failed + 1)); \
+	    echo "FAIL $$name.$$cfg (see $$log)"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "$$pass passed, $$failed failed"; \
 	test $$failed -eq 0
+endef
 
-test_top_one: $(TOP_BUILD)/bq$(BQ)/Vpk_tb_top
-	@mkdir -p $(TOP_BUILD)/logs; log=$(TOP_BUILD)/logs/$(TEST).bq$(BQ).log; \
-	if $(TOP_BUILD)/bq$(BQ)/Vpk_tb_top +TEST=$(TEST) +SEED=$(SEED) $(TOP_RUN_FLAGS) $(TOP_ARGS) \
+test_top:
+	$(call top_run_list,$(TOP_TESTS),,600,)
+
+test_top_long:
+	$(call top_run_list,$(TOP_LONG_TESTS),.long,7200,$(TOP_LONG_ARGS))
+
+test_top_one: $(call top_bin,$(CONFIG))
+	@mkdir -p $(TOP_BUILD)/logs; log=$(TOP_BUILD)/logs/$(TEST).$(CONFIG).log; \
+	if $(call top_bin,$(CONFIG)) +TEST=$(TEST) +SEED=$(SEED) $(TOP_RUN_FLAGS) $(TOP_ARGS) \
 	     > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
 	  tail -3 $$log; echo "1 passed, 0 failed"; \
+	else \
+	  tail -40 $$log; echo "0 passed, 1 failed"; exit 1; \
+	fi
+
+# The testbench and the model alone, with the model standing in for the design
+MODEL_BUILD := $(TOP_BUILD)/model
+MODEL_VFLAGS ?= -MAKEFLAGS OPT_FAST=-O1
+
+$(MODEL_BUILD)/b%/Vpk_tb_top: $(TOP_TB_DEPS)
+	@mkdir -p $(MODEL_BUILD)/b$*
+	@b=$*; ec=$${b%%_*}; rest=$${b#*_}; tr=$${rest%%_*}; bq=$${rest#*_}; \
+	echo "verilate model alone EC_ENABLE=$$ec TR_ENABLE=$$tr BIQUAD_ENABLE=$$bq"; \
+	verilator $(TOP_VFLAGS) $(MODEL_VFLAGS) +define+PK_MODEL_ONLY +define+PK_EC_ENABLE=$$ec \
+	  +define+PK_TR_ENABLE=$$tr +define+PK_BIQUAD_ENABLE=$$bq -Mdir $(MODEL_BUILD)/b$* \
+	  -o Vpk_tb_top $(TOP_TB) > $(MODEL_BUILD)/b$*.build.log 2>&1 \
+	  || { tail -40 $(MODEL_BUILD)/b$*.build.log; rm -f $@; exit 1; }
+
+.PHONY: model_check model_one
+
+model_one: $(MODEL_BUILD)/b$(CONFIG)/Vpk_tb_top
+	@mkdir -p $(MODEL_BUILD)/logs; log=$(MODEL_BUILD)/logs/$(TEST).$(CONFIG).log; \
+	if $(MODEL_BUILD)/b$(CONFIG)/Vpk_tb_top +TEST=$(TEST) +SEED=$(SEED) $(TOP_RUN_FLAGS) \
+	     $(TOP_ARGS) > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
+	  tail -4 $$log; echo "1 passed, 0 failed"; \
 	else \
 	  tail -40 $$log; echo "0 passed, 1 failed"; exit 1; \
 	fi

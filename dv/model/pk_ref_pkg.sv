@@ -1,4 +1,4 @@
-// Bit-exact per-symbol reference of the equalizer for builds without echo canceller or timing recovery.
+// Bit-exact per-symbol reference of the equalizer in every shipped build.
 package pk_ref_pkg;
 
   // REGISTER OFFSETS
@@ -299,10 +299,13 @@ package pk_ref_pkg;
     bank_t bank;
     bit [31:0] ffe_mask;
     bit [15:0] dfe_mask;
+    longint t_base;  // strobe of the cursor basepoint
   endclass
 
   class pk_ref_model;
     int biquad_enable;
+    int ec_enable;
+    int tr_enable;
     int verbose;
     longint cyc;
 
@@ -403,8 +406,10 @@ package pk_ref_pkg;
     // STATISTICS
     longint n_dec;
 
-    function new(int biquad);
+    function new(int biquad, int ec = 0, int tr = 0);
       biquad_enable = biquad;
+      ec_enable = ec;
+      tr_enable = tr;
       verbose = 0;
       cyc = 0;
       init_cfg();
@@ -483,6 +488,7 @@ package pk_ref_pkg;
       if (a >= R_ADAPT_CFG && a <= R_TR_STATUS) return 1;
       if (a >= R_MSE && a <= R_GOOD_MSE) return 1;
       if (is_cnt(a) || is_shadow(a)) return 1;
+      if (ec_enable != 0 && is_ec_coef(a)) return 1;
       return 0;
     endfunction
 
@@ -555,6 +561,8 @@ package pk_ref_pkg;
       restart_q = 1;
       auto_rst_next = 0;
       wr_pend = 0;
+      ec_reset();
+      tr_reset();
       restart_clear();
     endfunction
 
@@ -587,6 +595,8 @@ package pk_ref_pkg;
       rb_armed = 0;
       rb_req = 0;
       rb_req_stage = 0;
+      ec_restart();
+      tr_restart();
     endfunction
 
     function void restart_release();
@@ -598,6 +608,8 @@ package pk_ref_pkg;
       agc_samples = 0;
       cursor_k = int'(cfg[R_CURSOR][4:0]);
       k_first = (cursor_k <= 1) ? 0 : (cursor_k / 2);
+      ec_release();
+      tr_release();
     endfunction
 
     // SCHEDULE QUERIES FOR THE TESTS
@@ -645,15 +657,18 @@ package pk_ref_pkg;
     function bit [31:0] read_reg(int unsigned a);
       if (is_shadow(a)) return 32'(bank_s[(a-R_SHADOW)>>2]);
       if (is_cnt(a)) return cnt[(a-R_CNT)>>2];
+      if (is_ec_coef(a)) return ec_read(a);
       case (a)
-        R_BUILD: return 32'h0030_0001 | (32'(biquad_enable) << 10);
+        R_BUILD:
+        return 32'h0030_0001 | (32'(ec_enable) << 8) | (32'(tr_enable) << 9) |
+            (32'(biquad_enable) << 10);
         R_CMD: return 0;
         R_STATUS: return status_word();
         R_EVENT: return 32'(event_r);
         R_ALARM_CAUSE: return 32'(cause);
         R_AGC_GAIN: return 32'(agc_in_use);
         R_BLW_EST: return 32'(blw_w) & 32'hFF_FFFF;
-        R_TR_STATUS: return 0;
+        R_TR_STATUS: return tr_status_word();
         R_MSE: return 32'(mse);
         R_SNR: return 32'(snr_of(mse)) & 32'hFFFF;
         R_GOOD_MSE: return 32'(good_mse);
@@ -728,6 +743,8 @@ package pk_ref_pkg;
           if (d < RMAX_LO || d > RMAX_HI || commit_pend || rmax_pend) err = 1;
         end else if (is_shadow(a)) begin
           if (commit_pend || capture_pend) err = 1;
+        end else if (is_ec_coef(a)) begin
+          if (!ec_write_ok(a, d)) err = 1;
         end
         if (!err) begin
           wr_pend = 1;
@@ -750,6 +767,10 @@ package pk_ref_pkg;
       end
       if (is_cnt(a)) begin
         cnt[(a-R_CNT)>>2] = 0;
+        return;
+      end
+      if (is_ec_coef(a)) begin
+        ec_write(a, d);
         return;
       end
       case (a)
@@ -792,7 +813,7 @@ package pk_ref_pkg;
     endfunction
 
     function void process_sample(longint x);
-      longint r = x * 8;
+      longint r = (ec_enable != 0) ? ec_residual(x) : x * 8;
       longint g = agc_a >> 8;
       longint a = rnd(r * g, 12);
       longint ur = a - rnd(blw_w, 8);
@@ -813,14 +834,19 @@ package pk_ref_pkg;
         cnt_inc[CNT_SAT_LC]++;
         ev_set[EV_SAT] = 1;
       end
-      v_ring[n%64] = u;
       samp_num++;
+      if (tr_enable != 0) begin
+        tr_sample(u);
+        return;
+      end
+      v_ring[n%64] = u;
       if (n[0] && n - cursor_k >= 0) begin
         pk_ref_sym s = new();
         s.k = int'((n - 1) / 2);
         s.t_new = cyc;
         s.t_bound = cyc + T_BOUND;
         s.t_dec = cyc + LAT;
+        s.t_base = cyc - 16 * cursor_k;
         s.windowed = 0;
         syms.push_back(s);
       end
@@ -830,6 +856,7 @@ package pk_ref_pkg;
     function void supervise(input bit stb, input bit [11:0] smp, output bit take, output longint x);
       take = 0;
       x = 0;
+      adc_missing = 0;
       if (!grid_valid) begin
         if (stb) begin
           grid_valid = 1;
@@ -850,6 +877,7 @@ package pk_ref_pkg;
         end else begin
           cnt_inc[CNT_ADC_MISSING]++;
           cause_set[AL_ADC_STROBE] = 1;
+          adc_missing = 1;
           if (verbose > 0) $display("[model] cyc %0d missing sample %0d", cyc, samp_num);
         end
       end else if (stb) begin
@@ -957,6 +985,7 @@ package pk_ref_pkg;
       soft_v = sat(rnd(z, 8), 12);
       err = sat(rnd(e, 8), 12);
       d_ring[s.k%32] = dlev;
+      if (tr_enable != 0) tr_decision(s, z, dlev);
 
       o.dec_strobe = 1;
       o.dec_symbol = 3'(dsym);
@@ -1021,7 +1050,7 @@ package pk_ref_pkg;
         hold_cnt++;
         if (hold_cnt >= (4 << m)) hold = 0;
       end
-      if (st == SEQ_DATA && !held && !wdog_exp) begin
+      if (st == SEQ_DATA && !held && !wdog_exp && !tx_wdog_exp) begin
         if (!lock && mse < longint'(cfg[R_THR_LOCK_ON][23:0])) begin
           lock = 1;
           armed = 1;
@@ -1235,6 +1264,7 @@ package pk_ref_pkg;
         // A strobe taken in a decision cycle ends a watchdog expiry before that decision is
         // judged for lock, and the sample of that cycle sees the decision's BLW update.
         supervise(in.adc_strobe, in.adc_sample, take, x);
+        if (ec_enable != 0) tx_supervise(in.tx_strobe, in.tx_symbol);
         if (rb_req) begin
           rb_req = 0;
           rb_req_stage = 1;
@@ -1244,6 +1274,7 @@ package pk_ref_pkg;
           if (s.t_dec == cyc && s.windowed) decide(s, o);
         end
         if (take) process_sample(x);
+        if (tr_enable != 0) tr_cycle();
         foreach (syms[i]) if (syms[i].t_bound == cyc) boundary(syms[i]);
         budget();
       end else begin
@@ -1251,6 +1282,7 @@ package pk_ref_pkg;
         if (capture_pend && !capture_fin && cyc >= capture_t + 1) resolve_capture();
         if (rmax_pend && !rmax_fin && cyc >= rmax_t + RMAX_WORK) apply_rmax();
       end
+      if (ec_enable != 0) ec_cycle(restart_now);
 
       alarm_next = |(cause & cfg[R_ALARM_MASK][7:0]);
       if (wr_pend) apply_write();
@@ -1281,6 +1313,10 @@ package pk_ref_pkg;
       end
       restart_q = restart_next;
     endfunction
+
+    // ECHO CANCELLER AND TIMING RECOVERY
+`include "pk_ref_ec.svh"
+`include "pk_ref_tr.svh"
 
   endclass
 

@@ -51,6 +51,8 @@ module pk_channel_bfm (
   int burst_length = 0;
   real timing_phase = 0.0;
   real timing_ppm = 0.0;
+  real origin_point = 0.0;  // table point of sample origin_index without the phase
+  longint origin_index = 0;
   real front_gain = 1.0;
   real echo_scale = 1.0;
   int train_len = 4096;
@@ -194,6 +196,8 @@ module pk_channel_bfm (
   function automatic void restart();
     seed_generators();
     sample_index = 0;
+    origin_point = 0.0;
+    origin_index = 0;
     far_fold = 0;
     far_on_line = 0;
     for (int r = 0; r < MaxTerms; r++) begin
@@ -235,7 +239,8 @@ module pk_channel_bfm (
     int slot;
     real lev;
 
-    x = (real'(sample_index) + timing_phase) * 0.5 * (1.0 + timing_ppm * 1e-6) * Points;
+    x = origin_point + (real'(sample_index - origin_index) + timing_phase) * 0.5
+        * (1.0 + timing_ppm * 1e-6) * Points;
     base = longint'($floor(x));
     frac = x - $floor(x);
     newest = (base >= 0) ? base >>> 5 : -1;  // Points is 32
@@ -474,6 +479,53 @@ module pk_channel_bfm (
     update_steps();
   endtask
 
+  // Changes the far-end clock from the next sample on without a jump of the far-end time
+  task automatic set_ppm(input real ppm);
+    origin_point = origin_point + real'(sample_index - origin_index) * 0.5
+        * (1.0 + timing_ppm * 1e-6) * Points;
+    origin_index = sample_index;
+    timing_ppm = ppm;
+    update_steps();
+  endtask
+
+  // Scales the echo so that its power stands db above the far-end signal
+  task automatic set_echo_level(input real db);
+    real far_power;
+    real echo_power;
+    far_power = response_power(1'b0);
+    echo_power = response_power(1'b1);
+    if (echo_power <= 0.0) $fatal(1, "pk_channel_bfm: channel has no echo");
+    echo_scale = $pow(10.0, db / 20.0) * $sqrt(far_power / echo_power);
+  endtask
+
+  // Energy of the far or echo response with its exponential terms, per table point
+  function automatic real response_power(input bit echo);
+    real total;
+    real amp_r;
+    real amp_q;
+    real tau_r;
+    real tau_q;
+    longint last;
+    int terms;
+    last = echo ? echo_last : far_last;
+    terms = echo ? echo_terms : far_terms;
+    total = 0.0;
+    for (longint i = 0; i < last; i++) begin
+      if (echo) total = total + echo_table[i] * echo_table[i];
+      else total = total + far_table[i] * far_table[i];
+    end
+    for (int r = 0; r < terms; r++) begin
+      for (int q = 0; q < terms; q++) begin
+        amp_r = echo ? echo_amp[r] : far_amp[r];
+        amp_q = echo ? echo_amp[q] : far_amp[q];
+        tau_r = echo ? echo_tau[r] : far_tau[r];
+        tau_q = echo ? echo_tau[q] : far_tau[q];
+        total = total + amp_r * amp_q * tau_r * tau_q / (tau_r + tau_q);
+      end
+    end
+    return total;
+  endfunction
+
   // Before the first far-end symbol the training covers symbols 0 .. symbols - 1. Later, a
   // new training burst starts at the first symbol not yet generated, as after a far-end
   // restart.
@@ -554,6 +606,10 @@ module pk_channel_bfm (
 
   function automatic real last_value();
     return noisy_value;
+  endfunction
+
+  function automatic real echo_gain();
+    return echo_scale;
   endfunction
 
 endmodule

@@ -136,7 +136,7 @@ endtask
 int link_channel = 4;
 bit [15:0] link_gain;
 
-// Loads a channel of the case set, with the echo path off because this build has no canceller
+// Loads a channel of the case set, with the echo path off. The echo tests turn it on.
 task automatic src_init(input int channel, input real sigma);
   link_channel = channel;
   u_src.set_seed(64'(seed));
@@ -280,6 +280,16 @@ task automatic run_test(input string name);
     "bank_rollback_mse": test_bank_rollback_mse();
     "bank_relock": test_bank_relock();
     "bank_rmax": test_bank_rmax();
+    "ec_converge": test_ec_converge();
+    "ec_window": test_ec_window();
+    "ec_tx_faults": test_ec_tx_faults();
+    "ec_reset": test_ec_reset();
+    "tr_acquire_phase": test_tr_acquire(0.45, 0.0);
+    "tr_acquire_fast": test_tr_acquire(0.2, 200.0);
+    "tr_acquire_slow": test_tr_acquire(0.2, -200.0);
+    "tr_slip": test_tr_slip();
+    "tr_cursor_slips": test_tr_cursor_slips();
+    "tr_drift": test_tr_drift();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -3,9 +3,17 @@
 module pk_tb_top;
   import pk_ref_pkg::*;
 
+`ifndef PK_EC_ENABLE
+  `define PK_EC_ENABLE 0
+`endif
+`ifndef PK_TR_ENABLE
+  `define PK_TR_ENABLE 0
+`endif
 `ifndef PK_BIQUAD_ENABLE
   `define PK_BIQUAD_ENABLE 1
 `endif
+  localparam int EC = `PK_EC_ENABLE;
+  localparam int TR = `PK_TR_ENABLE;
   localparam int BIQUAD = `PK_BIQUAD_ENABLE;
   localparam int LEN_WINDOW = 8;  // cycles of tolerance for registers without a fixed event cycle
 
@@ -40,9 +48,10 @@ module pk_tb_top;
   wire         lock;
   wire         alarm;
 
+`ifndef PK_MODEL_ONLY
   pk_dfe_top #(
-      .EC_ENABLE(0),
-      .TR_ENABLE(0),
+      .EC_ENABLE(EC),
+      .TR_ENABLE(TR),
       .BIQUAD_ENABLE(BIQUAD)
   ) u_dut (
       .clk(clk),
@@ -68,6 +77,27 @@ module pk_tb_top;
       .lock(lock),
       .alarm(alarm)
   );
+`else
+  // The model stands in for the design, so the tests and the model can be run alone
+  logic [31:0] mo_prdata = 0;
+  logic mo_pready = 0;
+  logic mo_pslverr = 0;
+  logic mo_dec_strobe = 0;
+  logic [2:0] mo_dec_symbol = 0;
+  logic [11:0] mo_dec_soft = 0;
+  logic [11:0] mo_dec_error = 0;
+  logic mo_lock = 0;
+  logic mo_alarm = 0;
+  assign prdata = mo_prdata;
+  assign pready = mo_pready;
+  assign pslverr = mo_pslverr;
+  assign dec_strobe = mo_dec_strobe;
+  assign dec_symbol = mo_dec_symbol;
+  assign dec_soft = mo_dec_soft;
+  assign dec_error = mo_dec_error;
+  assign lock = mo_lock;
+  assign alarm = mo_alarm;
+`endif
 
   // SAMPLE SOURCE
   wire        src_strobe;
@@ -170,6 +200,8 @@ module pk_tb_top;
   int lat_count = 0;
   int lat_cursor = 0;
   int cursor_reg = 0;
+  longint lat_min = 1 << 30;
+  longint lat_max = -1;
 
   function int first_symbol(int k_cursor);
     return (k_cursor <= 1) ? 0 : k_cursor / 2;
@@ -200,6 +232,25 @@ module pk_tb_top;
     in.apb_wdata = pwdata;
     in.apb_strb = pstrb;
     model.step(cyc, in, o);
+`ifdef PK_MODEL_ONLY
+    mo_pready = !in_reset;
+    mo_pslverr = in.apb_access && o.apb_err;
+    mo_prdata = (in.apb_access && !pwrite && !o.apb_err) ? o.apb_rdata : 32'd0;
+    if (o.dec_strobe) begin
+      mo_dec_symbol = o.dec_symbol;
+      mo_dec_soft = o.dec_soft;
+      mo_dec_error = o.dec_error;
+    end
+    if (in_reset || o.restart && !o.dec_strobe) begin
+      mo_dec_symbol = 0;
+      mo_dec_soft = 0;
+      mo_dec_error = 0;
+    end
+    mo_dec_strobe = o.dec_strobe;
+    mo_lock = o.lock;
+    mo_alarm = o.alarm;
+    #0;
+`endif
 
     if (in_reset) begin
       if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== 32'd0)
@@ -278,13 +329,18 @@ module pk_tb_top;
         if (dec_strobe === 1'b1) begin
           if (!lat_grid) fail("dec_strobe before the first ADC sample");
           else begin
+            longint lat_now;
             k = first_symbol(lat_cursor) + lat_count;
-            t_cursor = lat_g0 + 16 * (2 * k + 1 - lat_cursor);
+            // With timing recovery the cursor basepoint follows the loop, so the model names it
+            if (TR != 0) t_cursor = model.tr_base_of_symbol(k);
+            else t_cursor = lat_g0 + 16 * (2 * k + 1 - lat_cursor);
             lat_count++;
             n_lat_checked++;
-            if (cyc - t_cursor - 16 * lat_cursor != LAT)
-              fail($sformatf("latency of symbol %0d is %0d, cursor %0d", k,
-                             cyc - t_cursor - 16 * lat_cursor, lat_cursor));
+            lat_now = cyc - t_cursor - 16 * lat_cursor;
+            if (lat_now < lat_min) lat_min = lat_now;
+            if (lat_now > lat_max) lat_max = lat_now;
+            if (lat_now != LAT)
+              fail($sformatf("latency of symbol %0d is %0d, cursor %0d", k, lat_now, lat_cursor));
           end
         end
       end
@@ -328,6 +384,9 @@ module pk_tb_top;
     end
     $display("[tb] %s: %0d decisions, %0d latencies, %0d reads, %0d APB transfers, %0d cycles",
              test_name, n_dec_checked, n_lat_checked, n_reads_checked, u_apb.transfers, cyc);
+    if (n_lat_checked > 0)
+      $display("[tb] latency %0d to %0d cycles beyond 16 K in build EC %0d TR %0d BIQUAD %0d",
+               lat_min, lat_max, EC, TR, BIQUAD);
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
@@ -347,18 +406,24 @@ module pk_tb_top;
   `include "pk_test_reset.sv"
   `include "pk_test_strobe.sv"
   `include "pk_test_bank.sv"
+  `include "pk_test_ec.sv"
+  `include "pk_test_tr.sv"
 
   initial begin
     int verbose;
     longint mc;
-    model = new(BIQUAD);
+    model = new(BIQUAD, EC, TR);
     verbose = 0;
     if ($value$plusargs("VERBOSE=%d", verbose)) model.verbose = verbose;
     if ($value$plusargs("MAX_CYCLES=%d", mc)) max_cycles = mc;
     if ($test$plusargs("TRACE")) trace = 1;
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=name given");
     read_plusargs();
-    $display("[tb] test %s, BIQUAD_ENABLE %0d, seed %0d", test_name, BIQUAD, seed);
+    $display("[tb] test %s, EC_ENABLE %0d, TR_ENABLE %0d, BIQUAD_ENABLE %0d, seed %0d",
+             test_name, EC, TR, BIQUAD, seed);
+`ifdef PK_MODEL_ONLY
+    $display("[tb] model alone, the design is not built");
+`endif
     repeat (3) @(posedge clk);
     tb_rst_n <= 1;
     repeat (2) @(negedge clk);

@@ -1,0 +1,289 @@
+    // ECHO CANCELLER STATE
+    localparam int EC_TAPS = 96;
+    localparam int EC_LANES = 6;  // taps updated at one edge
+    localparam int EC_TX_LEAD = 2;  // a transmit symbol serves samples from this many cycles on
+    localparam int EC_COUNT_AT = 18;  // saturation count, cycles after the strobe
+    localparam int EC_JOBS = 4;
+    localparam int TX_WDOG = 64;
+    localparam int TX_RING = 256;
+
+    int ec_h[2][EC_TAPS];  // the store
+    int ec_v[2][EC_TAPS];  // taps as the update of the last sample of each phase left them
+    int tx_level_ring[TX_RING];
+    longint tx_cycle_ring[TX_RING];
+    longint tx_count;  // transmit symbols since restart
+    bit tx_grid_valid;
+    longint tx_first;  // strobe cycle of symbol 0
+    longint tx_next_grid;
+    longint tx_last_taken;
+    bit tx_wdog_exp;
+    bit adc_missing;  // the sample of this cycle was inserted by the supervisor
+    longint ec_samples;  // ADC samples since restart
+    longint ec_gear_count;
+    bit ec_wr_pend;
+    int ec_wr_index;
+    int ec_wr_value;
+
+    // update of one sample, from its residual to its saturation count
+    bit job_on[EC_JOBS];
+    longint job_a[EC_JOBS];  // strobe cycle
+    int job_phase[EC_JOBS];
+    longint job_newest[EC_JOBS];  // i_m
+    longint job_r[EC_JOBS];
+    bit job_missing[EC_JOBS];
+    bit job_update[EC_JOBS];
+    int job_shift[EC_JOBS];
+    bit job_sat[EC_JOBS];
+    bit job_cut[EC_JOBS];
+    longint job_count_at[EC_JOBS];
+
+    // STATISTICS FOR THE TESTS
+    longint ec_updates;
+    longint ec_sat_count;
+    longint ec_wr_landed;
+
+    function bit is_ec_coef(int unsigned a);
+      return ec_enable != 0 && a >= R_EC_COEF && a <= R_EC_COEF + 4 * (2 * EC_TAPS - 1);
+    endfunction
+
+    // EC_CFG FIELDS
+    function bit ec_adapt_en();
+      return cfg[R_EC_CFG][0];
+    endfunction
+
+    function bit ec_freeze();
+      return cfg[R_EC_CFG][1];
+    endfunction
+
+    function int ec_gear_shift();
+      longint len0 = longint'(cfg[R_EC_CFG][23:16]) * 1024;
+      longint len1 = longint'(cfg[R_EC_CFG][31:24]) * 1024;
+      if (ec_gear_count < len0) return int'(cfg[R_EC_CFG][7:4]);
+      if (ec_gear_count < len0 + len1) return int'(cfg[R_EC_CFG][11:8]);
+      return int'(cfg[R_EC_CFG][15:12]);
+    endfunction
+
+    // RESET AND RESTART
+    function void ec_reset();
+      foreach (ec_h[p, j]) begin
+        ec_h[p][j] = 0;
+        ec_v[p][j] = 0;
+      end
+      ec_wr_pend = 0;
+      ec_updates = 0;
+      ec_sat_count = 0;
+      ec_wr_landed = 0;
+      tx_wdog_exp = 0;
+      foreach (job_on[i]) job_on[i] = 0;
+    endfunction
+
+    function void ec_restart();
+      tx_grid_valid = 0;
+      tx_wdog_exp = 0;
+      tx_count = 0;
+      ec_samples = 0;
+      ec_gear_count = 0;
+      adc_missing = 0;
+    endfunction
+
+    function void ec_release();
+      tx_last_taken = cyc;
+      tx_grid_valid = 0;
+    endfunction
+
+    // TRANSMIT STROBE SUPERVISOR
+    function void tx_slot(int lev);
+      if (tx_count == 0) tx_first = cyc;
+      tx_level_ring[tx_count%TX_RING] = lev;
+      tx_cycle_ring[tx_count%TX_RING] = cyc;
+      tx_count++;
+    endfunction
+
+    function void tx_supervise(input bit stb, input bit [2:0] sym);
+      if (!tx_grid_valid) begin
+        if (stb) begin
+          tx_grid_valid = 1;
+          tx_next_grid = cyc + 32;
+          tx_last_taken = cyc;
+          tx_wdog_exp = 0;
+          tx_slot(level(int'(sym)));
+        end
+      end else if (cyc == tx_next_grid) begin
+        tx_next_grid += 32;
+        if (stb) begin
+          tx_last_taken = cyc;
+          tx_wdog_exp = 0;
+          tx_slot(level(int'(sym)));
+        end else begin
+          cnt_inc[CNT_TX_MISSING]++;
+          cause_set[AL_TX_STROBE] = 1;
+          tx_slot(0);
+          if (verbose > 0) $display("[model] cyc %0d missing transmit symbol", cyc);
+        end
+      end else if (stb) begin
+        cnt_inc[CNT_TX_SPACING]++;
+        cause_set[AL_TX_STROBE] = 1;
+        if (verbose > 0) $display("[model] cyc %0d transmit strobe off the grid", cyc);
+      end
+      if (!tx_wdog_exp && cyc >= tx_last_taken + TX_WDOG + 1) begin
+        tx_wdog_exp = 1;
+        cause_set[AL_TX_WDOG] = 1;
+        lock = 0;
+        if (verbose > 0) $display("[model] cyc %0d transmit watchdog", cyc);
+      end
+    endfunction
+
+    // Level of transmit symbol i, zero before the first
+    function int tx_level(longint i);
+      if (i < 0 || i < tx_count - TX_RING) return 0;
+      return tx_level_ring[i%TX_RING];
+    endfunction
+
+    // Newest symbol whose strobe is at least EC_TX_LEAD cycles before this cycle, -1 when none
+    function longint tx_newest();
+      longint i = tx_count - 1;
+      while (i >= 0 && i >= tx_count - TX_RING && tx_cycle_ring[i%TX_RING] > cyc - EC_TX_LEAD) i--;
+      return i;
+    endfunction
+
+    function int sgn(longint v);
+      return (v > 0) ? 1 : (v < 0) ? -1 : 0;
+    endfunction
+
+    // ESTIMATE AND RESIDUAL OF ONE SAMPLE, in its strobe cycle
+    function longint ec_residual(longint x);
+      longint m = ec_samples;
+      int ph = int'(m % 2);
+      longint newest = tx_newest();
+      longint echo = 0;
+      longint rr;
+      longint r;
+      int slot = -1;
+      if (m >= 2) for (int j = 0; j < EC_TAPS; j++) echo += longint'(ec_v[ph][j]) * tx_level(newest - j);
+      rr = x * 8 - (echo >>> 1);
+      r = adc_missing ? 0 : sat(rr, 16);
+      for (int i = 0; i < EC_JOBS; i++) if (!job_on[i]) slot = i;
+      if (slot < 0) $fatal(1, "pk_ref_model: echo canceller jobs overrun");
+      job_on[slot] = 1;
+      job_a[slot] = cyc;
+      job_phase[slot] = ph;
+      job_newest[slot] = newest;
+      job_r[slot] = r;
+      job_missing[slot] = adc_missing;
+      job_update[slot] = 0;
+      job_shift[slot] = 0;
+      job_sat[slot] = !adc_missing && (r != rr);
+      job_cut[slot] = 0;
+      job_count_at[slot] = cyc + EC_COUNT_AT;
+      if (verbose > 2)
+        $display("[model] cyc %0d ec sample %0d phase %0d tx %0d echo %0d r %0d", cyc, m, ph,
+                 newest, echo, r);
+      ec_samples++;
+      return r;
+    endfunction
+
+    // Whether a window write may land at the edge that ends this cycle
+    function bit ec_write_edge(bit restart_now);
+      if (restart_now || !tx_grid_valid) return 1;
+      if (cyc <= tx_first) return 1;
+      return tx_count > 0 && cyc == tx_cycle_ring[(tx_count-1)%TX_RING] + 1;
+    endfunction
+
+    // UPDATES, WRITES AND COUNTS AT THE EDGE THAT ENDS THIS CYCLE
+    function void ec_cycle(bit restart_now);
+      int q;
+      bit [EC_TAPS-1:0] landed;
+      landed = '0;
+      for (int i = 0; i < EC_JOBS; i++) begin
+        if (!job_on[i]) continue;
+
+        // a sample whose strobe came in the last cycle before restart is ignored
+        if (cyc == job_a[i] + 1) begin
+          if (restart_now) begin
+            job_on[i] = 0;
+            continue;
+          end
+          if (!job_missing[i] && ec_adapt_en() && !ec_freeze()) begin
+            job_update[i] = 1;
+            job_shift[i] = ec_gear_shift();
+            ec_gear_count++;
+            ec_updates++;
+          end else if (!ec_adapt_en()) begin
+            ec_gear_count = 0;
+          end
+        end
+
+        q = int'(cyc - job_a[i] - 2);
+        if (q >= 0 && q < EC_TAPS / EC_LANES && !job_cut[i]) begin
+          if (restart_now) begin
+            job_cut[i] = 1;
+            job_count_at[i] = cyc + 1;
+          end else begin
+            int p = job_phase[i];
+            for (int j = EC_LANES * q; j < EC_LANES * q + EC_LANES; j++) begin
+              if (job_update[i]) begin
+                int s = sgn(job_r[i]) * sgn(tx_level(job_newest[i] - j));
+                if (s != 0) begin
+                  longint hn = longint'(ec_h[p][j]) + s * (64'sd1 <<< (15 - job_shift[i]));
+                  ec_h[p][j] = int'(sat(hn, 16));
+                  if (ec_h[p][j] != hn) job_sat[i] = 1;
+                end
+              end
+              landed[j] = 1;
+            end
+          end
+        end
+
+        if (cyc == job_count_at[i]) begin
+          if (job_sat[i]) begin
+            cnt_inc[CNT_SAT_EC]++;
+            ev_set[EV_SAT] = 1;
+            ec_sat_count++;
+          end
+          job_on[i] = 0;
+        end
+      end
+
+      // a write lands after an update at the same edge and replaces its result
+      if (ec_wr_pend && ec_write_edge(restart_now)) begin
+        ec_h[ec_wr_index/EC_TAPS][ec_wr_index%EC_TAPS] = ec_wr_value;
+        ec_wr_pend = 0;
+        ec_wr_landed++;
+        if (verbose > 1)
+          $display("[model] cyc %0d window write of h[%0d][%0d] = %0d lands", cyc,
+                   ec_wr_index / EC_TAPS, ec_wr_index % EC_TAPS, ec_wr_value);
+      end
+
+      // the estimate of the next sample of the phase takes the taps as they leave this edge
+      for (int i = 0; i < EC_JOBS; i++) begin
+        if (!job_on[i] || job_cut[i]) continue;
+        q = int'(cyc - job_a[i] - 2);
+        if (q >= 0 && q < EC_TAPS / EC_LANES)
+          for (int j = EC_LANES * q; j < EC_LANES * q + EC_LANES; j++)
+            ec_v[job_phase[i]][j] = ec_h[job_phase[i]][j];
+      end
+    endfunction
+
+    // APB WINDOW
+    function bit [31:0] ec_read(int unsigned a);
+      int i = int'((a - R_EC_COEF) >> 2);
+      if (ec_wr_pend && ec_wr_index == i) return 32'(ec_wr_value);
+      return 32'(ec_h[i/EC_TAPS][i%EC_TAPS]);
+    endfunction
+
+    function bit ec_write_ok(int unsigned a, bit [31:0] d);
+      return !ec_wr_pend;
+    endfunction
+
+    function void ec_write(int unsigned a, bit [31:0] d);
+      ec_wr_pend = 1;
+      ec_wr_index = int'((a - R_EC_COEF) >> 2);
+      ec_wr_value = int'(sext(longint'(d[15:0]), 16));
+    endfunction
+
+    // Sum of |h| over both phases, for the convergence checks of the tests
+    function longint ec_norm();
+      longint s = 0;
+      foreach (ec_h[p, j]) s += labs(ec_h[p][j]);
+      return s;
+    endfunction

@@ -1,0 +1,276 @@
+// ECHO CANCELLER
+
+localparam real EchoDb = 9.0;  // echo power over the far-end signal at the ADC
+localparam int TxPhase = 7;
+
+longint tx_seen_at = -1;  // last transmit strobe at the port
+always @(negedge clk) if (tx_strobe === 1'b1) tx_seen_at = cyc;
+
+function automatic bit [31:0] ec_cfg_word(input bit adapt, input bit freeze, input int sh0,
+                                         input int sh1, input int sh2, input int len0,
+                                         input int len1);
+  return (32'(len1 & 255) << 24) | (32'(len0 & 255) << 16) | (32'(sh2 & 15) << 12) |
+      (32'(sh1 & 15) << 8) | (32'(sh0 & 15) << 4) | (32'(freeze) << 1) | 32'(adapt);
+endfunction
+
+task automatic ec_check_build();
+  if (EC == 0) $fatal(1, "test %s needs a build with EC_ENABLE = 1", test_name);
+endtask
+
+// Canceller gear for acquisition from zero coefficients
+task automatic ec_setup_acquire();
+  wr(R_EC_CFG, ec_cfg_word(1, 0, 8, 11, 13, 2, 4));
+endtask
+
+// Tracking gear, with the count kept so the schedule goes on
+task automatic ec_setup_track();
+  qwr(R_EC_CFG, ec_cfg_word(1, 0, 13, 13, 13, 2, 4));
+endtask
+
+// Next transmit strobe at or after cycle c, from the 32-cycle period seen at the port
+function automatic longint tx_strobe_after(input longint c);
+  longint t = tx_seen_at;
+  if (t < 0) return -1;
+  while (t < c) t += 32;
+  return t;
+endfunction
+
+// Misadjustment of the canceller against the echo path of the channel, in dB. The residual
+// transformer high-pass and the one-cycle uncertainty of the strobe alignment are why the
+// best of three alignments is taken.
+function automatic real ec_misadjustment_db();
+  real best = 1.0e9;
+  longint adc_t = model.grid0;
+  longint tx_t = tx_seen_at;
+  for (int shift = -1; shift <= 1; shift++) begin
+    real err = 0.0;
+    real ref_power = 0.0;
+    for (int p = 0; p < 2; p++) begin
+      // sample of phase p and the newest transmit strobe at least two cycles before it
+      longint cs = adc_t + 16 * p;
+      longint newest = tx_t;
+      while (newest > cs - 2) newest -= 32;
+      while (newest + 32 <= cs - 2) newest += 32;
+      for (int j = 0; j < 96; j++) begin
+        longint offset = cs - newest + 32 * j + shift;
+        real truth = 0.0;
+        real h = real'(model.ec_h[p][j]) / 32768.0;
+        if (offset >= 0 && offset < u_src.echo_last) truth = u_src.echo_table[offset];
+        else if (offset >= u_src.echo_last)
+          for (int r = 0; r < u_src.echo_terms; r++)
+            truth += u_src.echo_amp[r] * $exp(-real'(offset - u_src.echo_last) / u_src.echo_tau[r]);
+        truth = truth * u_src.echo_gain() * u_src.front_gain;
+        err += (h - truth) * (h - truth);
+        ref_power += truth * truth;
+      end
+    end
+    if (ref_power > 0.0 && 10.0 * $log10(err / ref_power + 1e-12) < best)
+      best = 10.0 * $log10(err / ref_power + 1e-12);
+  end
+  return best;
+endfunction
+
+// Reads every coefficient through the window, checked against the model
+task automatic ec_read_all();
+  bit [31:0] d;
+  for (int i = 0; i < 192; i++) qrd(12'(R_EC_COEF + 4 * i), d);
+endtask
+
+// Link with the echo path on, the canceller from zero and fixed equalizer banks
+task automatic ec_link(input int channel, input real sigma, input int train_len);
+  ec_check_build();
+  src_init(channel, sigma);
+  u_src.set_echo_level(EchoDb);
+  u_tx.start(TxPhase, seed);
+  reset_dut();
+  configure_link(8);
+  ec_setup_acquire();
+  start_link(train_len);
+endtask
+
+// Canceller convergence under double talk from reset, then the start-up to lock
+task automatic test_ec_converge();
+  bit [31:0] d;
+  real mis;
+  ec_link(27, 0.002, 4000 * len_scale);
+  for (int i = 0; i < 8; i++) begin
+    wait_decisions(100);
+    $display("[tb] decision %0d: canceller misadjustment %.1f dB, state %0d", model.n_dec,
+             ec_misadjustment_db(), model.seq_state);
+  end
+  ec_setup_track();
+  expect_lock(4000 * len_scale);
+  wait_decisions(300 * len_scale);
+  mis = ec_misadjustment_db();
+  $display("[tb] canceller misadjustment %.1f dB after lock, ADC clipped %0d samples", mis,
+           u_src.clipped);
+  if (mis > -15.0) fail($sformatf("canceller misadjustment %.1f dB after lock", mis));
+  ec_read_all();
+
+  // frozen taps hold, adaptation resumes in its gear, a cleared enable restarts the schedule
+  qwr(R_EC_CFG, ec_cfg_word(1, 1, 13, 13, 13, 2, 4));
+  wait_decisions(40);
+  ec_read_all();
+  qwr(R_EC_CFG, ec_cfg_word(1, 0, 13, 13, 13, 2, 4));
+  wait_decisions(40);
+  qwr(R_EC_CFG, ec_cfg_word(0, 0, 13, 13, 13, 2, 4));
+  wait_decisions(10);
+  qwr(R_EC_CFG, ec_cfg_word(1, 0, 12, 13, 14, 0, 1));
+  wait_decisions(100 * len_scale);
+  read_status(d);
+  if (!d[ST_LOCK]) fail("lock lost across the canceller gear changes");
+  qrd(R_EC_CFG, d);
+  qrd(12'(R_CNT + 4 * CNT_SAT_EC), d);
+  read_monitors();
+  min_decisions = 800;
+endtask
+
+// Window reads and writes at every offset from a transmit strobe while the canceller adapts
+task automatic test_ec_window();
+  bit [31:0] d;
+  ec_link(4, 0.002, 3000);
+  wait_decisions(100);
+  for (int off = -4; off < 36; off++) begin
+    longint t = tx_strobe_after(cyc + 40);
+    int i = int'($urandom % 192);
+    int v = int'($urandom % 65536);
+    u_apb.align_access(t + off);
+    wr(12'(R_EC_COEF + 4 * i), 32'(v));
+    rd(12'(R_EC_COEF + 4 * i), d);
+    rd(12'(R_EC_COEF + 4 * ((i + 1) % 192)), d);
+    wait_cycles(40);
+    rd(12'(R_EC_COEF + 4 * i), d);
+  end
+
+  // back-to-back writes across one strobe, then reads in every cycle around it
+  for (int off = 0; off < 32; off += 3) begin
+    longint t = tx_strobe_after(cyc + 40);
+    u_apb.align_access(t + off - 4);
+    for (int w = 0; w < 4; w++) begin
+      bit e;
+      bit [31:0] x;
+      u_apb.xfer(1, 12'(R_EC_COEF + 4 * (w * 48 + off)), 32'($urandom), 4'hF, 0, e, x);
+    end
+    for (int r = 0; r < 6; r++) rd(12'(R_EC_COEF + 4 * (r * 48 + off)), d);
+  end
+
+  // window edges and the words beyond it
+  rd(12'(R_EC_COEF), d);
+  rd(12'(R_EC_COEF + 4 * 191), d);
+  u_apb.expect_error(0, 12'h700);
+  u_apb.expect_error(1, 12'h700, 32'h1);
+  u_apb.expect_error(1, 12'(R_EC_COEF + 8), 32'h1234, 4'b0011);
+
+  // writes during restart land at once
+  wr(R_CTRL, CTRL_HOLD);
+  for (int i = 0; i < 192; i += 17) wr(12'(R_EC_COEF + 4 * i), 32'(i * 97));
+  for (int i = 0; i < 192; i += 17) rd(12'(R_EC_COEF + 4 * i), d);
+  u_src.set_train_len(3000);
+  release_restart(CTRL_RUN);
+  expect_lock(4000);
+  ec_read_all();
+  read_monitors();
+  min_decisions = 400;
+endtask
+
+// Transmit strobe faults while the canceller adapts: off-grid, missing, stopped past the watchdog
+task automatic test_ec_tx_faults();
+  bit [31:0] d;
+  int offsets[5] = '{5, 16, 27, 1, 31};
+  ec_link(4, 0.002, 3000);
+  expect_lock(4000);
+  ec_setup_track();
+  wait_decisions(50);
+
+  foreach (offsets[i]) begin
+    u_tx.extra(tx_strobe_after(cyc + 64) + offsets[i]);
+    wait_decisions(4);
+  end
+  qrd(12'(R_CNT + 4 * CNT_TX_SPACING), d);
+  qrd(R_ALARM_CAUSE, d);
+  qwr(R_ALARM_CAUSE, 32'hFF);
+
+  u_tx.skip(1);
+  wait_decisions(20);
+  u_tx.skip(3);
+  wait_decisions(40 * len_scale);
+  qrd(12'(R_CNT + 4 * CNT_TX_MISSING), d);
+  qrd(R_ALARM_CAUSE, d);
+
+  // the watchdog drops lock, strobes back on the old grid are taken again
+  u_tx.stop();
+  wait_cycles(300);
+  read_status(d);
+  if (d[ST_LOCK]) fail("lock held with the transmit strobe stopped");
+  qrd(R_ALARM_CAUSE, d);
+  u_tx.start(TxPhase, seed + 1);
+  wait_decisions(20);
+  read_status(d);
+  qwr(R_ALARM_CAUSE, 32'hFF);
+  expect_lock(3000, 0);
+
+  // back on a new phase, every strobe is off the old grid until the next restart
+  u_tx.stop();
+  wait_cycles(200);
+  u_tx.start(TxPhase + 9, seed + 2);
+  wait_decisions(40);
+  qrd(12'(R_CNT + 4 * CNT_TX_SPACING), d);
+  wr(R_CTRL, CTRL_HOLD);
+  u_src.set_train_len(3000);
+  release_restart(CTRL_RUN);
+  expect_lock(4000);
+  read_monitors();
+  ec_read_all();
+  min_decisions = 800;
+endtask
+
+// rst_n alone and restart alone in mid-traffic, each with an APB access and a transmit strobe in
+// the first cycle after it
+task automatic test_ec_reset();
+  bit [31:0] d;
+  ec_link(4, 0.002, 3000);
+  expect_lock(4000);
+  wait_decisions(40);
+
+  // rst_n alone, its release timed so that a transmit strobe falls in the first cycle after it
+  begin
+    longint t = tx_strobe_after(cyc + 20);
+    wait_until(t - 8);
+    @(posedge clk);
+    rst_n <= 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    @(negedge clk);
+    rd(12'(R_EC_COEF + 4 * 5), d);
+    rd(R_STATUS, d);
+    for (int i = 0; i < 16; i++) rd(12'(R_CNT + 4 * i), d);
+  end
+  configure_link(8);
+  ec_setup_acquire();
+  start_link(3000);
+  expect_lock(4000);
+  wait_decisions(30);
+
+  // restart alone, released with a transmit strobe in its first cycle, then with an ADC strobe
+  for (int r = 0; r < 2; r++) begin
+    wait_cycles($urandom % 32);
+    wr(R_CTRL, CTRL_HOLD);
+    wait_cycles(30 + $urandom % 40);
+    rd(12'(R_EC_COEF + 4 * 100), d);
+    u_src.set_train_len(3000);
+    if (r == 0) begin
+      longint t = tx_strobe_after(cyc + 12);
+      u_apb.align_access(t - 1);
+      wr(R_CTRL, CTRL_RUN);
+    end else begin
+      release_restart(CTRL_RUN, 1);
+    end
+    rd(12'(R_EC_COEF + 4 * 100), d);
+    rd(R_STATUS, d);
+    expect_lock(4000);
+    wait_decisions(30);
+  end
+  read_monitors();
+  ec_read_all();
+  min_decisions = 600;
+endtask
