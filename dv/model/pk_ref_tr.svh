@@ -37,6 +37,8 @@
     longint tr_sat_count;
     longint tr_updates;
     longint tr_last_slip_cyc;
+    real tr_tau_sum;  // detector output summed since the tests last cleared it
+    longint tr_tau_count;
 
     // TR_CFG FIELDS
     function int tr_kp();
@@ -65,6 +67,8 @@
       tr_sat_count = 0;
       tr_updates = 0;
       tr_last_slip_cyc = -1;
+      tr_tau_sum = 0.0;
+      tr_tau_count = 0;
     endfunction
 
     function void tr_restart();
@@ -251,6 +255,8 @@
     // MUELLER-MULLER DETECTOR AND PI LOOP, once per decision
     function void tr_decision(pk_ref_sym s, longint z, int dlev);
       longint tau = z * tr_d_prev - tr_z_prev * longint'(dlev);
+      tr_tau_sum += real'(tau);
+      tr_tau_count++;
       tr_apply_delta();
       if (tr_en()) begin
         longint ir = tr_integ + ((tau * 65536) >>> tr_ki());

@@ -1,7 +1,9 @@
 // TIMING RECOVERY
 
-int tr_kp = 12;  // loop shifts, +TR_KP and +TR_KI override them
-int tr_ki = 20;
+int tr_kp = 11;  // loop shifts, +TR_KP and +TR_KI override them
+int tr_ki = 21;
+int tr_en = 1;
+int tr_mse_shift = 6;
 localparam real TrPpmUnits = 4294.967296;  // integrator units per ppm
 
 bit tr_watch_lock = 0;  // fail on any fall of lock while set
@@ -28,13 +30,20 @@ task automatic tr_link(input int channel, input real sigma, input real phase, in
   tr_check_build();
   void'($value$plusargs("TR_KP=%d", tr_kp));
   void'($value$plusargs("TR_KI=%d", tr_ki));
+  void'($value$plusargs("TR_PHASE=%f", phase));
+  void'($value$plusargs("TR_PPM=%f", ppm));
+  void'($value$plusargs("TR_MU0=%d", mu0));
+  void'($value$plusargs("TR_EN=%d", tr_en));
+  void'($value$plusargs("TR_SIGMA=%f", sigma));
+  void'($value$plusargs("TR_CHANNEL=%d", channel));
+  void'($value$plusargs("TR_MSE_SHIFT=%d", tr_mse_shift));
   src_init(channel, sigma);
   u_src.set_timing(phase, ppm);
   if (EC != 0) u_src.set_echo_level(6.0);
   u_tx.start(9, seed);
   reset_dut();
-  configure_link(cursor);
-  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, 1, mu0));
+  configure_link(cursor, tr_mse_shift);
+  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, tr_en, mu0));
   if (EC != 0) ec_setup_acquire();
   start_link(2000);
 endtask
@@ -66,8 +75,11 @@ task automatic test_tr_acquire(input real phase, input real ppm);
   for (int i = 0; i < 6 * len_scale; i++) begin
     wait_decisions(50);
     qrd(R_TR_STATUS, d);
-    $display("[tb] decision %0d: integrator %.1f ppm, state %0d, lock %0d", model.n_dec,
-             -real'($signed(d)) / TrPpmUnits, model.seq_state, model.lock);
+    $display("[tb] decision %0d: integrator %.1f ppm, mean detector %.0f, state %0d, lock %0d",
+             model.n_dec, -real'($signed(d)) / TrPpmUnits,
+             model.tr_tau_sum / real'(model.tr_tau_count + 1), model.seq_state, model.lock);
+    model.tr_tau_sum = 0.0;
+    model.tr_tau_count = 0;
   end
   read_status(d);
   if (!d[ST_LOCK]) fail("lock lost after acquisition");
@@ -137,7 +149,7 @@ task automatic test_tr_cursor_slips();
 
   // cursor 0, where a zero advance between tap 1 and tap 0 makes tap 1 one-sided
   wr(R_CTRL, CTRL_HOLD);
-  configure_link(0);
+  configure_link(0, tr_mse_shift);
   wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, 1, 0));
   u_src.set_train_len(2000);
   release_restart(CTRL_RUN);
