@@ -175,6 +175,10 @@ class, and sets EVENT.SAT.
      - S16F14
      - residual conversion
      - CNT_SAT_EC
+   * - echo coefficient h
+     - S16F15
+     - coefficient update
+     - CNT_SAT_EC
    * - AGC gain integrator
      - U24F16
      - integrator update
@@ -609,23 +613,137 @@ Echo canceller
 Without the echo canceller (EC_ENABLE = 0) the residual is r = x * 8, the ADC
 sample moved to S16F14, one register later.
 
-With it, the canceller holds 192 coefficients h[phase][j], S16F15, 96 per T/2
-phase (phase 0 for even ADC sample numbers, counted like interpolants). Let
-t(i) be the transmit level of transmit symbol i (0 for a missing one) and i_m
-the newest transmit symbol taken at least 2 cycles before the strobe of ADC
-sample m. The estimate and residual of sample m are
+With it, the canceller holds 192 coefficients h[p][j], S16F15, 96 taps j for
+each T/2 phase p. ADC samples are numbered m = 0, 1, ... from the first sample
+after reset or restart, and transmit symbols i = 0, 1, ... in the same way,
+both counting the missing ones that the strobe supervisor inserts. Sample m
+has phase p = m mod 2. We write a_m for the cycle of the ADC strobe of sample m
+and b_i for the cycle of the transmit strobe of symbol i (for an inserted
+sample or symbol, its grid point). t(i) is the level of symbol i, with
+t(i) = 0 for a missing symbol and for i < 0, and i_m is the newest symbol with
+b_i <= a_m - 2. The estimate and residual of sample m are
 
-    echo_m = sum_{j=0..95} h[m mod 2][j] * t(i_m - j)              (S23F15, exact)
-    r_m    = sat(x_m * 8 - floor(echo_m / 2), 16)                 (S16F14)
+    echo_m = sum_{j=0..95} v_m[j] * t(i_m - j)                  (S26F15, exact)
+    r_m    = sat(x_m * 8 - floor(echo_m / 2), 16)               (S16F14)
 
-The products are shift-and-add, because |t| <= 7. The update after every
-sample, unless frozen, is sign-error LMS with its own gear:
+where v_m[j] is tap j of phase p as it stands right after the update of sample
+m - 2 has landed on it (see "Update" below). Samples 0 and 1 have no earlier
+sample of their phase, so echo_0 = echo_1 = 0. A missing ADC sample has
+r_m = 0, makes no update and does not saturate.
 
-    h[m mod 2][j] = sat(h[m mod 2][j] + sgn(r_m) * sgn(t(i_m - j)) * 2^(15 - s_ec), 16)
+The products are shift-and-add, because |t| <= 7. Once the transmit grid is
+set it delivers one symbol every 32 cycles, so symbol i_m is the only one that
+can arrive after the update of sample m - 2 has started. The canceller sums the
+other 95 terms ahead of the strobe and adds the newest term in the subtract
+cycle. The margin of 2 cycles on i_m lets that term be formed in a register
+before the subtract cycle.
 
-where sgn(0) = 0 and s_ec is the EC gear shift in force. The update of sample
-m is in place before the estimate of sample m + 2 is formed. APB writes of EC
-coefficients land at the next transmit strobe.
+Update
+^^^^^^
+
+When sample m is updated, every tap of its phase changes by sign-error LMS:
+
+    h[p][j] = sat(h[p][j] + sgn(r_m) * sgn(t(i_m - j)) * 2^(15 - s), 16)
+
+with sgn(0) = 0 and s the step shift of the gear of sample m. The taps are
+updated six at a time. The update of taps 6q to 6q + 5 (q = 0..15) lands at
+the clock edge that ends cycle a_m + 2 + q, and v_{m+2}[j] is the value of the
+tap right after that edge. The two phases alternate, so the store serves six
+reads and six writes for the update in every cycle.
+
+Sample m is updated when it is not missing and, in cycle a_m + 1,
+EC_CFG.ADAPT_EN is set and EC_CFG.FREEZE is clear. An EC_CFG write with its
+access phase at or before a_m is therefore in force for sample m.
+
+Let c_m be the number of samples updated since the latest of reset, restart
+and the last sample that found ADAPT_EN clear. Sample m uses the step shift
+SH0 while c_m < 1024 LEN0, SH1 while c_m < 1024 (LEN0 + LEN1), and SH2 after
+that. FREEZE holds c_m, so adaptation resumes in the gear it left. Clearing
+ADAPT_EN starts the schedule again from gear 0.
+
+A sample counts once in CNT_SAT_EC if its residual or the update of any of its
+taps saturates. The count is made at the edge that ends cycle a_m + 18.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - echo canceller, sample m of phase p
+   * - a_m
+     - ADC strobe
+   * - a_m + 1
+     - r_m formed, the newest transmit term added last; EC_CFG and gear taken
+   * - a_m + 2 + q, q = 0..15
+     - update of taps 6q to 6q + 5 of phase p lands at the end of the cycle
+   * - a_m + 18
+     - CNT_SAT_EC counts sample m
+   * - a_m + 33
+     - r_{m+2} formed from v_{m+2}
+
+Coefficient access
+^^^^^^^^^^^^^^^^^^
+
+EC_COEF maps h[p][j] to 0x400 + 4 (96 p + j). A write takes pwdata[15:0], is
+held pending and lands at a transmit boundary. Boundary i is the clock edge
+that ends cycle b_i + 1, at which symbol i enters the canceller. A write whose
+access phase is cycle t lands at the edge that ends the first cycle u > t that
+is
+
+* a boundary cycle b_i + 1,
+* a restart cycle, or
+* a cycle before the first boundary cycle after reset or restart, when there is
+  no transmit grid yet.
+
+With a transmit grid a write therefore lands within 32 cycles, and without one
+or during restart at the end of the cycle after its access phase. The written
+value replaces the coefficient at that edge.
+
+A write is pending from the cycle after its access phase through cycle u. A
+second write to the window while one is pending gets PSLVERR and changes
+nothing. Writes 33 or more cycles apart are never refused.
+
+A read returns h[p][j] sign-extended to 32 bits, as it stands after the edge
+that ends the setup phase of the read. When a write to the same coefficient is
+pending in the setup phase, the read returns the written value instead. Reads
+are answered in their access phase and never get PSLVERR.
+
+Requests that meet on one coefficient:
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - update and write landing at the same edge
+     - the update is applied first and the write replaces its result, so the
+       tap and v_{m+2}[j] take the written value
+   * - write landing after the update of sample m and before r_{m+2} is formed
+     - echo_{m+2} uses the updated value, the next update of the tap starts
+       from the written value, and echo_{m+4} is the first estimate to use it
+   * - two writes before one boundary
+     - the second gets PSLVERR, the first lands
+   * - read after a write, before the write lands
+     - returns the written value
+   * - write pending when restart begins
+     - lands at the end of the first restart cycle
+
+Restart and reset
+^^^^^^^^^^^^^^^^^
+
+Restart clears the transmit history (earlier symbols count as t = 0), the
+numbering of samples and symbols, the partial estimates and the gear count.
+Restart cycles are the cycles in which CTRL.RESTART is set, from the cycle
+after the access phase that sets it, and the cycle of an internal restart. An
+update whose edge ends a restart cycle is dropped, so restart can cut the
+update of a sample short, and the taps updated before it keep their update.
+The count in CNT_SAT_EC of such a sample is made at the edge that ends the
+cycle after the first restart cycle, from its residual and the taps updated
+before restart. A sample
+or transmit symbol whose strobe is in the last cycle before restart is
+ignored, because it would reach the canceller in the first restart cycle.
+
+The coefficients and EC_CFG are kept through restart, like the rest of the
+configuration. Reset clears every coefficient to zero.
 
 Line conditioner
 ~~~~~~~~~~~~~~~~
@@ -669,16 +787,140 @@ Timing recovery
 Without timing recovery (TR_ENABLE = 0) the interpolant n is u of ADC sample n,
 36 cycles later, and the block never slips.
 
-With it, the interpolator forms v(n) = sat(sum_{i} f_i(mu) x[b(n) + i], 16)
-with the cubic Lagrange Farrow structure on x[m-1 .. m+2], or on x[m-2 .. m+1]
-under the one-sided rule of "Latency". The Mueller-Muller detector uses the
-loop value z and level L(d) of consecutive symbols,
-tau_k = z_k L(d_{k-1}) - z_{k-1} L(d_k). A PI loop (proportional shift
-TR_CFG.KP, integral shift TR_CFG.KI, integrator saturated to +/-400 ppm) steers
-an NCO whose phase is modular, and the NCO wrap sets the basepoint advance of
-0, 1 or 2 samples per interpolant. The NCO step limit keeps slips at least 64
-interpolants apart. Each slip is counted in CNT_SLIP. The fine fixed-point
-definition of the interpolator and loop is given with the unit.
+With it, an NCO places interpolant n at fraction mu(n) after its basepoint
+b(n), a cubic Lagrange interpolator forms its value v(n) from four conditioned
+samples, and a Mueller-Muller detector with a PI loop steers the NCO step from
+the decisions. ADC samples are numbered like interpolants, from 0 at the first
+sample after reset or restart, and x[m] is u of sample m (zero for m < 0).
+
+NCO
+^^^
+
+The phase mu is U32F32 in samples and the step correction delta is in units of
+2^-32 sample per interpolant. After reset and restart b(0) = 0 and
+mu(0) = TR_CFG.MU0 * 2^24. From interpolant n to n + 1, with
+p = mu(n) + delta:
+
+* p >= 2^32: mu(n + 1) = p - 2^32 and b(n + 1) = b(n) + 2;
+* p < 0: mu(n + 1) = p + 2^32 and b(n + 1) = b(n);
+* otherwise mu(n + 1) = p and b(n + 1) = b(n) + 1.
+
+An interpolant whose basepoint advance is 0 or 2 is a slip. A zero advance
+gives two interpolants from one basepoint. The step limit has two parts:
+
+* delta is clamped to +/-2^24 (1/256 sample, about 3,900 ppm);
+* a wrap that would make interpolant n + 1 a slip while n + 1 - l <= 63, l
+  being the last slip since reset or restart, is suppressed: mu(n + 1) becomes
+  2^32 - 1 (for p >= 2^32) or 0 (for p < 0) and the advance is 1.
+
+Slips are therefore at least 64 interpolants apart, the net advance over any 32
+interpolants is within one sample of nominal, and at most one slip lies between
+the cursor and the newest tap of a symbol.
+
+Interpolator
+^^^^^^^^^^^^
+
+Let M = floor(mu(n) / 2^20) (U12F12) and m = b(n). The coefficients are S17F15
+and are computed exactly in this order:
+
+    A  = rnd(M * (M - 4096), 9)               mu (mu - 1)
+    C  = rnd(A * M, 12)                       mu^2 (mu - 1)
+    F2 = rnd((C + A) * 5461, 15)              mu (mu - 1) (mu + 1) / 6
+    G1 = rnd((C + 4 * A) * 5461, 15) + 8 * M  mu (mu + 1) (mu + 2) / 6
+
+where 5461 = round(2^15 / 6). With w_0 .. w_3 the four samples of the form,
+oldest first, the two forms use:
+
+.. list-table::
+   :header-rows: 1
+
+   * - form
+     - w_0 .. w_3
+     - h_0
+     - h_1
+     - h_2
+     - h_3
+   * - usual
+     - x[m-1] .. x[m+2]
+     - rnd(A, 1) - F2
+     - 2^15 - h_0 - h_2 - h_3
+     - 8 * M - rnd(C, 1)
+     - F2
+   * - one-sided
+     - x[m-2] .. x[m+1]
+     - -F2
+     - rnd(C, 1) + A
+     - 2^15 - h_0 - h_1 - h_3
+     - G1
+
+and
+
+    v(n) = sat(rnd(h_0 w_0 + h_1 w_1 + h_2 w_2 + h_3 w_3, 15), 16)      (S16F10)
+
+The sum is exact and is rounded and saturated once. The coefficients of each
+form sum to 2^15, and M = 0 gives v(n) = x[m] in either form, so with
+MU0 = 0 and the loop off the interpolants equal those of the matched delay. An
+interpolant that saturates counts once in CNT_SAT_TR.
+
+The form follows the one-sided rule of "Latency". With the slip spacing above
+the rule reduces to this: interpolant n, tap t of symbol k, is one-sided
+exactly when a slip with advance 2 lies at an interpolant s with
+n_k - K < s <= n, or when K = 0, t = 1 and n + 1 has advance 0. Interpolants
+of symbols that are not computed (n_k < K) use the usual form.
+
+The newest sample's product is added last. Interpolant n leaves the
+interpolator 4 cycles after its newest sample (b(n) + 2, or b(n) + 1 for the
+one-sided form) reaches it, which is 36 cycles after its basepoint sample for
+the usual form, as in the matched delay, and 20 cycles for the one-sided form.
+When two interpolants have the same newest sample (two from one basepoint in
+the same form, or with K = 0 a usual interpolant followed by a one-sided one),
+the first leaves one cycle earlier, so both are in the FFE buffer when a pre
+and a fin fall in one cycle.
+The pre and fin strobes keep the schedule of "Symbol schedule and bank
+window" whatever the forms and slips.
+
+Loop
+^^^^
+
+For every decision the detector takes z_k (the loop value, S24F16) and D(k)
+(the feedback level of the mode, see "DFE and slicer"), with z and D of the
+symbol before, which are zero for the first symbol after reset or restart:
+
+    tau_k = z_k * D(k-1) - z_{k-1} * D(k)         (S28F16, exact)
+
+With TR_CFG.EN set, the integrator I and the step correction update as
+
+    I     = sat(I + floor(tau_k * 2^16 / 2^KI), +/-I_MAX)
+    delta = sat(I + floor(tau_k * 2^16 / 2^KP), +/-2^24)
+
+with the new I in the second line, KP = TR_CFG.KP, KI = TR_CFG.KI and
+I_MAX = 1717987 (400 ppm of a sample per interpolant, twice the line's
+tolerance). With EN clear, I is kept and delta = I. An update in which either
+clamp changes its value counts once in CNT_SAT_TR. A late sampling phase gives
+a negative tau and shortens the step.
+
+The loop updates once per dec_strobe, in every sequencer state that makes
+decisions, whenever EN is set. The NCO can only change interpolants not yet
+formed, and the step from interpolant n to n + 1 is taken when sample b(n)
+arrives. That step uses the loop after every symbol k with
+
+    b(n_k - K) + K + 4 <= b(n)
+
+and no later symbol. The loop needs nothing else from the equalizer. The cursor
+tap c_K is never adapted with TR_ENABLE = 1 (see "Groups"), so the T/2 FFE
+cannot move its phase against the loop.
+
+Reset and restart clear I, delta, the detector history and the slip history
+(there is no previous slip). A write of TR_CFG.KP, KI or EN applies to every
+update whose dec_strobe comes after its access phase. An update whose
+dec_strobe is in the access phase or up to two cycles before it may use the
+old or the new value of each field. MU0 is taken in the last cycle of restart.
+TR_STATUS reads I.
+
+A slip counts once in CNT_SLIP, in the cycle its interpolant leaves the
+interpolator. A slip never moves the latency, because tap j of symbol k is
+interpolant n_k - j by number and the schedule is anchored to the cursor
+basepoint.
 
 FFE
 ~~~
@@ -759,7 +1001,8 @@ sections together. Each section counts the symbols in a row in which its state
 saturated. When the count of a section reaches TAIL_CFG.SAT_LIMIT in symbol k
 (a limit of 0 disables this watch), the section is cleared: o[k] still uses the
 saturated s[k], but the state kept for symbol k + 1 is 0 (both stored states of
-the biquad), its sensitivities are cleared and its count restarts. With
+the biquad), symbol k + 1 computes the section's sensitivities from zero (see
+"Adaptation") and its count restarts. With
 STATUS.SNAP_VALID set, the same event arms a rollback that lands at boundary
 k + 1. Without it the section is only cleared. The other sections keep their
 states.
@@ -795,7 +1038,9 @@ sections (i = 1, 2) and the biquad:
     sigma_i[k] = sat(floor(s_i[k-1] / 2^4) + rnd(p_i * sigma_i[k-1], 22), 32)
     alpha[k]   = sat(rnd(-a1 * alpha[k-1] - a2 * alpha[k-2], 22) - floor(s_b[k-1] / 2^4), 32)
 
-Here s[k-1] is the state kept for symbol k (zero after a clear). alpha[k] is
+Here s[k-1] is the state kept for symbol k, and after a clear of the section in
+symbol k - 1 the recursion starts from sigma_i[k-1] = 0 (alpha[k-1] =
+alpha[k-2] = 0 for the biquad) as well. alpha[k] is
 the sensitivity of s[k] to a1 and alpha[k-1] the one to a2. Because the
 recursion runs on a1 and a2 themselves, it stays finite and exact when the
 biquad roots merge into a repeated root. A disabled section has zero
@@ -1033,8 +1278,8 @@ after rst_n rises. While the block is in reset:
   and alarm are low.
 * No ADC strobe, transmit strobe or APB transfer is taken.
 
-Reset clears every register of the block to its reset value, every bank to
-zero and every counter and cause to zero. CTRL resets with RESTART set, so the
+Reset clears every register of the block to its reset value, every bank and
+echo coefficient to zero and every counter and cause to zero. CTRL resets with RESTART set, so the
 datapath stays in restart until software clears it. In the first cycle after
 reset ends pready is high and an APB access completes normally. A strobe in
 that cycle is not taken, because the datapath is in restart.
@@ -1051,7 +1296,7 @@ rollback counts, C and STATUS.SNAP_VALID, the stop of snapshots after a
 rollback, and any armed rollback.
 
 It keeps every register of the map, the AGC gain, the banks A, P, S and G (G
-invalid), the counters and the alarm causes.
+invalid), the echo coefficients, the counters and the alarm causes.
 
 While restart lasts, no ADC or transmit strobe is taken, dec_strobe and lock
 are low and the APB works as usual. There are no symbols and so no boundaries.
@@ -1081,6 +1326,8 @@ phase (psel and penable high). PSLVERR is given, with no state change, for:
 * a write of MSE_CFG.SHIFT outside 4 to 8, and a write of RMAX outside its range
   (a write with any bit above bit 21 set is outside it);
 * a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK.
+* a write to the echo coefficient window while an earlier write to it is
+  pending (see "Echo canceller").
 
 Reads of write-only bits return zero. Fields not listed read as zero and
 ignore writes.
@@ -1282,17 +1529,17 @@ ignore writes.
      - EC_CFG
      - RW
      - 0
-     - echo canceller gear and freeze, given with the unit
+     - [0] ADAPT_EN, [1] FREEZE, [7:4] SH0, [11:8] SH1, [15:12] SH2 (step shifts), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
    * - 0x0C0
      - TR_CFG
      - RW
      - 0
-     - timing loop gains, given with the unit
+     - [4:0] KP, [12:8] KI (loop shifts), [16] EN (loop on), [31:24] MU0 (phase after restart, U8F8)
    * - 0x0C4
      - TR_STATUS
      - RO
      - 0
-     - timing loop integrator, given with the unit
+     - [31:0] loop integrator I, two's complement, 2^-32 sample per interpolant (about 4295 per ppm), 0 when TR_ENABLE = 0
    * - 0x100
      - MSE
      - RO
@@ -1322,7 +1569,7 @@ ignore writes.
      - EC_COEF
      - RW
      - 0
-     - echo coefficient h[p][j] at 0x400 + 4 (96 p + j), [15:0], EC_ENABLE = 1 only
+     - echo coefficient h[p][j] at 0x400 + 4 (96 p + j), [15:0], read sign-extended to 32 bits, EC_ENABLE = 1 only
 
 Status values follow their events within 8 cycles: MSE, SNR, GOOD_MSE,
 BLW_EST, AGC_GAIN, the counters, the alarm causes, the EVENT bits and the

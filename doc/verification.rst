@@ -95,20 +95,47 @@ Unit tests
    * - test_dfe
      - pk_dfe
      - all three modes with a PRBS reference, spacing 16, 32 and 48, masks,
-       tail sum, saturation of q, z and e, restarts in traffic
+       tail sections with poles inside, on and outside the stable region,
+       every start count, enables, SAT_LIMIT reached and not reached,
+       saturation of q, z and e, restarts in traffic, with and without the
+       biquad
    * - test_lc
      - pk_lc, pk_ec_bypass, pk_tr_bypass
      - AGC gears, freeze, gain writes, BLW timing rule, saturation, cursor
        emission rule, restarts
+   * - test_adapt
+     - pk_adapt, the pk_ffe read port
+     - every group in every sequencer state, gear changes, start counts,
+       freeze and hold, slips at 16 and 48-cycle spacing, rollback drops and
+       sensitivity clears, section clears, takes, projections, rejects,
+       commits and rmax changes with the extra pole bits kept or cleared,
+       saturation of words, E, sigma, alpha and h, the biquad at a repeated
+       root and splitting again, restarts and a reset in mid-update, in the
+       builds TR_ENABLE/BIQUAD_ENABLE 0/1, 0/0 and 1/1 against a per-symbol
+       model in the testbench
    * - test_mon
      - pk_mon
      - commits on every edge of the region, captures, snapshots, rollbacks by
+       command, MSE and tail saturation, requests meeting at one boundary, rmax
+       changes with projection, restart with pending requests, adaptation
+       proposals that pass, are projected, fail their retest or are rejected,
+       with and without a snapshot, proposals meeting every higher event,
+       random soak
+
        command and MSE, requests meeting at one boundary, rmax changes with
        projection, restart with pending requests, random soak
+   * - test_tr
+     - pk_tr
+     - every interpolant value, number and hand-out cycle, every pre and fin
+       strobe and every slip against a model of the specification: fixed
+       fractions, the matched-delay case, 400 ppm drifts both ways, random loop
+       input at the step limit with slips of both signs, acquisition of
+       +/-200 ppm from a sampled PAM-2 signal, restarts and a reset in traffic
    * - test_regs
      - pk_regs
      - reset values and access of every register, every PSLVERR case,
-       back-to-back accesses, RW1C races, counters, capture copy, both builds
+       back-to-back accesses, RW1C races, counters, capture copy, the echo
+       coefficient window, builds 0_0_1, 0_0_0 and 1_0_1
    * - test_seq
      - pk_seq, pk_seq_strobe
      - strobe grid faults and watchdogs, the walk through the states, PRBS
@@ -194,10 +221,11 @@ draws lines of a unit's RTL with ``shuf`` on a fixed seed, and
 copy of the tree and runs the row's test. A build error or a time-out is
 counted as not run, never as a kill.
 
-Each unit gets three of the thirty rows. Eighteen rows are drawn for the units
-that are built, nine in control logic and nine in data paths. The echo
-canceller, timing recovery, tail sections and adaptation engine draw their
-twelve rows when their own tests first pass. One register row (M09, an
+Each unit gets three of the thirty rows. Eighteen rows were drawn for the
+first six units, nine in control logic and nine in data paths. The tail
+sections drew theirs (M20 to M22, two in control logic and one in a data path)
+when their unit test first passed. The echo canceller, timing recovery and
+adaptation engine draw their nine rows when their own tests first pass. One register row (M09, an
 ``always @(*)`` sensitivity list) left the table because it did not build,
 and its replacement was drawn by the same script.
 
@@ -219,11 +247,11 @@ every test target:
    * - test_lc
      - 487997 passed, 0 failed
    * - test_mon
-     - 36 passed, 0 failed
+     - 44 passed, 0 failed
    * - test_regs
-     - 22 passed, 0 failed in each of the two builds
+     - 22 passed, 0 failed in each of the three builds
    * - test_seq
-     - 15172383 passed, 0 failed
+     - 14552306 passed, 0 failed
    * - channel_test
      - 4921 passed, 0 failed
    * - test_top

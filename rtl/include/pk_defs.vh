@@ -1,7 +1,11 @@
 // Shared widths, formats and constants of the equalizer.
 // A format "S<w>F<f>" is a <w>-bit two's-complement word with <f> fraction bits.
 // Every module includes this file and uses only a part of it.
+// Modules with ANSI ports see these at compilation-unit scope, and a module
+// that includes the file again shadows them with the same values.
 // verilator lint_off UNUSEDPARAM
+// Files with ANSI ports include this at file scope, others inside the module, which hides it.
+// verilator lint_off VARHIDDEN
 
 // CLOCK AND EVENT SCHEDULE
 localparam integer PK_ADC_PERIOD = 16;  // cycles between ADC strobes
@@ -32,6 +36,7 @@ localparam integer PK_RES_F = 14;
 localparam integer PK_SMP_W = 16;  // conditioned sample and interpolant S16F10
 localparam integer PK_SMP_F = 10;
 localparam integer PK_NUM_W = 8;  // interpolant running number, modulo 256
+localparam integer PK_CURSOR_W = 5;  // cursor tap K
 localparam integer PK_LOOP_W = 24;  // FFE output, loop values, error S24F16
 localparam integer PK_LOOP_F = 16;
 localparam integer PK_SOFT_W = 12;  // soft value and error ports S12F8
@@ -42,6 +47,7 @@ localparam integer PK_WORD_W = 24;  // one bank word as stored
 localparam integer PK_FFE_TAPS = 32;
 localparam integer PK_DFE_TAPS = 16;
 localparam integer PK_TAILS = 3;  // two first-order sections and the biquad
+localparam integer PK_POLES = 4;  // p1, p2, a1, a2
 localparam integer PK_FFE_CW = 18;  // datapath FFE coefficient S18F15
 localparam integer PK_FFE_CF = 15;
 localparam integer PK_FFE_WF = 21;  // stored FFE word S24F21
@@ -55,6 +61,7 @@ localparam integer PK_POLE_W = 24;  // pole word S24F22, stored as used
 localparam integer PK_POLE_F = 22;
 localparam integer PK_STATE_W = 32;  // tail state S32F16
 localparam integer PK_STATE_F = 16;
+localparam integer PK_TAIL_OUT_W = PK_STATE_W + 1;  // section output o, F16
 localparam integer PK_EC_TAPS = 96;  // per T/2 phase
 localparam integer PK_EC_CW = 16;  // echo coefficient S16F15
 localparam integer PK_EC_CF = 15;
@@ -82,11 +89,13 @@ localparam integer PK_AGC_PWR_W = 24;  // mean |u| U24F18
 localparam integer PK_AGC_PWR_SH = 6;  // power detector leak shift
 localparam integer PK_BLW_W = 24;  // baseline estimate S24F18
 localparam integer PK_BLW_F = 18;
+localparam integer PK_AGC_TARGET_W = 16;  // target of mean |u|, U16F10
 
 // MSE AND SNR
 localparam integer PK_MSE_W = 24;  // leaky mean of e^2, U24F16
 localparam integer PK_MSE_F = 16;
 localparam integer PK_SNR_W = 16;  // SNR in dB, S16F8
+localparam integer PK_MSE_SHIFT_W = 4;  // averaging shift m
 localparam integer PK_RELOCK_SYMS = 2000;
 
 // TRAINING
@@ -117,4 +126,51 @@ localparam integer PK_SENS_F = 12;
 localparam integer PK_POLE_EXT = 8;  // extra pole fraction bits kept by the engine
 localparam integer PK_POLE_EXT_W = PK_WORD_W + PK_POLE_EXT;  // S32F30
 localparam integer PK_BANK_AW = 6;  // bank word index
+localparam integer PK_ADAPT_LANES = 6;  // bank words the engine writes per cycle
+localparam integer PK_ADAPT_RD_LANES = 4;  // FFE buffer reads of the engine per cycle
+localparam integer PK_INV_W = 24;  // floor(2^44 / rmax), rmax >= 0.5
+// verilator lint_on VARHIDDEN
+localparam integer PK_ADAPT_KIND_W = 2;  // word group of an update lane slot
+localparam [1:0] PK_ADAPT_KIND_FFE = 2'd0;
+localparam [1:0] PK_ADAPT_KIND_DFE = 2'd1;
+localparam [1:0] PK_ADAPT_KIND_GAIN = 2'd2;
+localparam [1:0] PK_ADAPT_KIND_POLE = 2'd3;
+localparam integer PK_ADAPT_FFE_LSH = 3;  // e * v * 2^3
+localparam integer PK_ADAPT_DFE_LSH = 14;  // e * D * 2^14
+localparam integer PK_ADAPT_POLE_LSH = 10;  // e * h * 2^10
+localparam integer PK_ADAPT_SENS_RSH = 22;  // pole times sensitivity
+localparam integer PK_ADAPT_GRAD_RSH = 17;  // gain times sensitivity
+localparam integer PK_ADAPT_STATE_RSH = 4;  // tail state S32F16 to S32F12
+
+// ECHO CANCELLER
+localparam integer PK_EC_PHASES = 2;
+localparam integer PK_EC_LANES = 6;  // coefficients read and updated per cycle
+localparam integer PK_EC_STEPS = 16;  // rows of one phase
+localparam integer PK_EC_STEP_W = 4;
+localparam integer PK_EC_ROW_W = 5;  // phase and step
+localparam integer PK_EC_IDX_W = 8;  // coefficient index 96 p + j
+localparam integer PK_EC_HIST = 97;  // transmit levels kept, one behind a late newest symbol
+localparam integer PK_EC_PROD_W = 19;  // h * t
+localparam integer PK_EC_SUM_W = 22;  // six products
+localparam integer PK_EC_EST_W = 26;  // echo estimate S26F15
+localparam integer PK_EC_GEAR_CNT_W = 19;  // updated samples, saturating
+
+// TIMING RECOVERY
+localparam integer PK_TR_PHASE_W = 32;  // NCO phase U32F32 in samples
+localparam integer PK_TR_MU_W = 12;  // interpolator fraction U12F12
+localparam integer PK_TR_COEF_W = 17;  // interpolator coefficient S17F15
+localparam integer PK_TR_COEF_F = 15;
+localparam integer PK_TR_SIXTH = 5461;  // round(2^15 / 6)
+localparam integer PK_TR_TAU_W = 28;  // detector output S28F16
+localparam integer PK_TR_TAU_UP = 16;  // detector to step scale, F16 to F32
+localparam integer PK_TR_INT_W = 22;  // integrator, 2^-32 sample per interpolant
+localparam integer PK_TR_INT_MAX = 1717987;  // 400 ppm
+localparam integer PK_TR_STEP_W = 26;  // step correction
+localparam integer PK_TR_STEP_MAX = 16777216;  // 2^24, 1/256 sample
+localparam integer PK_TR_SLIP_GAP = 64;  // interpolants between two slips, at least
+localparam integer PK_TR_ADV_W = 2;  // basepoint advance 0, 1 or 2
+localparam integer PK_TR_AGE_W = 6;  // interpolants since the last slip, saturating at 63
+localparam integer PK_TR_MU0_SH = 24;  // TR_CFG.MU0 to phase
+localparam integer PK_TR_RND_W = 4;  // cycle of a 16-cycle sample round
+localparam integer PK_TR_SCHED = 33;  // rounds from a cursor to its pre strobe, plus one
 // verilator lint_on UNUSEDPARAM
