@@ -280,6 +280,8 @@ task automatic run_test(input string name);
     "bank_rollback_mse": test_bank_rollback_mse();
     "bank_relock": test_bank_relock();
     "bank_rmax": test_bank_rmax();
+    "accuracy": test_accuracy();
+    "convergence": test_convergence();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

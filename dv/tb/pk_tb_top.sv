@@ -347,6 +347,7 @@ module pk_tb_top;
   `include "pk_test_reset.sv"
   `include "pk_test_strobe.sv"
   `include "pk_test_bank.sv"
+  `include "pk_test_accuracy.sv"
 
   initial begin
     int verbose;

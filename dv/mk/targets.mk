@@ -1,0 +1,57 @@
+# Accuracy and convergence targets of the adaptive equalizer against the float64 model tables.
+
+PYTHON ?= python3
+TARGET_BUILD := $(or $(BUILD),build)/targets
+TARGET_BIN := build/top/bq1/Vpk_tb_top  # the BIQUAD_ENABLE = 1 build of top.mk
+ADAPT_CASES := dv/tests/cases/adapt
+TARGET_REPORT := $(PYTHON) dv/python/pk_accuracy_report.py
+
+# One table row gives the channel, noise, seed and run plan of one run
+# (name sigma seed train_len symbols window_start window_end ...)
+define target_args
++CHANNEL=$$1 +SIGMA=$$2 +SEED=$$3 +TRAIN_LEN=$$4 +SYMBOLS=$$5 +WIN_START=$$6 +WIN_END=$$7
+endef
+
+.PHONY: accuracy convergence test_accuracy_short test_convergence_short float_tables
+
+TEST_TARGETS += test_accuracy_short test_convergence_short
+
+# All 40 channels, two runs at a time
+accuracy: $(TARGET_BIN)
+	@mkdir -p $(TARGET_BUILD)/accuracy; \
+	grep -v '^//' $(ADAPT_CASES)/accuracy.txt | cut -d' ' -f1-7 | \
+	xargs -P 2 -L 1 sh -c 'timeout 10800 $(TARGET_BIN) +TEST=accuracy $(target_args) \
+	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/accuracy/$$1.log 2>&1; \
+	  echo "$$1 finished, status $$?"' run; \
+	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy.txt $(TARGET_BUILD)/accuracy
+
+# The worst channel at the noise level where the float model reaches 24 dB
+convergence: $(TARGET_BIN)
+	@mkdir -p $(TARGET_BUILD); \
+	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | cut -d' ' -f1-7); \
+	timeout 10800 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 \
+	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence.log 2>&1; \
+	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence.txt $(TARGET_BUILD)/convergence.log
+
+# CI: one light channel with a short SNR window
+test_accuracy_short: $(TARGET_BIN)
+	@mkdir -p $(TARGET_BUILD)/accuracy_short; \
+	set -- $$(grep -v '^//' $(ADAPT_CASES)/accuracy_short.txt | cut -d' ' -f1-7); \
+	timeout 600 $(TARGET_BIN) +TEST=accuracy $(target_args) $(TOP_RUN_FLAGS) \
+	  > $(TARGET_BUILD)/accuracy_short/$$1.log 2>&1; \
+	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy_short.txt $(TARGET_BUILD)/accuracy_short
+
+# CI: the convergence run, stopped 3,000 symbols after the float model locks
+test_convergence_short: $(TARGET_BIN)
+	@mkdir -p $(TARGET_BUILD); \
+	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | cut -d' ' -f1-7); \
+	lock=$$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | cut -d' ' -f9); \
+	set -- "$$1" "$$2" "$$3" "$$4" "$$((lock + 3000))" 0 0; \
+	timeout 600 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 \
+	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence_short.log 2>&1; \
+	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence.txt \
+	  $(TARGET_BUILD)/convergence_short.log
+
+# Rewrites the float64 tables and the start-up configuration
+float_tables:
+	$(PYTHON) dv/python/pk_float_adapt.py --write
