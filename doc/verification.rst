@@ -48,6 +48,11 @@ Testbench
      - dv/python/pk_float_model.py
      - the same structure in float64 (tails with scipy.signal.lfilter),
        MMSE coefficients quantized to bank words in dv/tests/cases/coefs/
+   * - adaptive float64 model
+     - dv/python/pk_float_adapt.py
+     - the adaptive start-up and tracking of the same structure in float64,
+       converged SNR and lock time per channel in dv/tests/cases/adapt/,
+       with the start-up configuration the tests program
    * - checkers
      - dv/chk/
      - one bound checker per unit, concurrent assertions on handshakes,
@@ -133,6 +138,122 @@ the ones marked in ``dv/mk/top.mk`` also in BIQUAD_ENABLE = 0.
    * - bank_rmax
      - rmax changes that project the active bank
 
+Accuracy and convergence
+------------------------
+
+The adaptive float64 model runs the start-up of the block on every channel of
+the set: AGC, BLIND on two-level decisions, PRBS synchronization, TRAIN with
+the tail gains and then the poles enabled at their start counts, hand-over and
+DATA with tracking. It follows the LMS updates, sensitivity recursions, gears,
+freeze, region projection and delays of the interface specification in
+float64, with the saturation ranges of the words but without rounding. It is
+driven by the same ADC samples as the channel BFM (same far-end symbols and
+noise for a given seed, echo off, phase 0, no ppm offset). The SNR is
+10 log10(21 / MSE) over a fixed window of port errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - run
+     - passes when
+   * - ``make accuracy``
+     - all 40 channels at the reference noise, 34,000 symbols from restart
+       release, SNR over symbols 24,000 to 34,000
+     - at least 36 channels within 0.5 dB of the float model and every run
+       bit-exact against the reference model
+   * - ``make convergence``
+     - the worst channel at the noise level where the float model reaches
+       24 dB, 34,000 symbols
+     - lock (MSE below THR_LOCK_ON in DATA) within 150,000 symbols of reset,
+       bit-exact
+   * - test_accuracy_short (CI)
+     - ch04, 10,000 symbols, SNR over symbols 6,000 to 10,000
+     - within 0.5 dB, bit-exact
+   * - test_convergence_short (CI)
+     - the convergence run with TRAIN_CFG.MIN = 4,096, stopped 3,000 symbols
+       after the float model locks
+     - lock within that run, bit-exact
+
+``make accuracy`` prints a table of RTL SNR, float SNR, their difference and
+the verdict per channel, and names every miss. ``make float_tables`` rewrites
+the tables and the start-up file.
+
+The start-up is a warm start. Software loads the FFE and DFE words and the AGC
+gain of the channel's stored fixed-coefficient case, clears the tail gains and
+sets the starting poles below. We do not start from a single cursor tap,
+because the two-level decision-directed BLIND state does not open the eye of
+the long channels from there. On ch33 the raw two-level decisions are 26 %
+wrong, and every step size and freeze threshold we tried ended in a
+self-sustaining DFE sequence, usually the all-zero PRBS seed, which SYNC then
+accepts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - meaning
+   * - CTRL (at release)
+     - 0x000000D0
+     - BLW_EN, ADAPT_EN, SNAP_EN, AGC running until DATA
+   * - CURSOR
+     - 0x08
+     - K = 8
+   * - TAIL_CFG
+     - 0x00070FFF
+     - all three sections enabled, N = 16, no saturation watch
+   * - RMAX
+     - 0x3FFC00
+     - 1 - 2^-12
+   * - AGC_TARGET, AGC_GAIN
+     - 0x800, stored
+     - mean abs(u) of 2 LU, gain of the stored case
+   * - AGC_GEAR
+     - 0x00200208
+     - SH0 = 8 for 512 samples, then SH1 = 16
+   * - AGC_LEN
+     - 0x100
+     - 256 decisions in AGC
+   * - BLW_CFG
+     - 0x0C0A
+     - MU = 10, LEAK = 12
+   * - MSE_CFG
+     - 6
+     - m = 6
+   * - THR_BLIND, THR_HANDOVER
+     - 0x40000, 0x04000
+     - 4.0 and 0.25 LU^2
+   * - THR_LOCK_ON, THR_LOCK_OFF
+     - 0x02000, 0x04000
+     - 0.125 and 0.25 LU^2 (22.3 and 19.2 dB)
+   * - TRAIN_CFG
+     - 0x00404000
+     - at least 16,384 decisions in TRAIN, VERIFY = 64
+   * - ADAPT_CFG
+     - 0x0020083F
+     - all groups, BLIND and TRACK set, GAIN_START = 8, POLE_START = 32
+   * - GEAR_FFE, GEAR_DFE
+     - 0x0007B9AC, 0x0008C1EE
+     - shifts 12, 13, 14, 15 and 14, 15, 16, 17
+   * - GEAR_GAIN, GEAR_POLE
+     - 0x000A4E51, 0x000CE2F6
+     - shifts 17, 18, 19, 20 and 22, 23, 24, 25
+   * - GEAR_LEN
+     - 0x10010020
+     - gears of 2,048, 4,096 and 16,384 decisions
+   * - FREEZE
+     - 0x00080200
+     - no proposal while abs(e) > 2.0 LU and for 8 decisions after
+   * - bank words 48 to 54
+     - 0, 0, 0, 0x3FAE14, 0x3CCCCD, 0x8CCCCD, 0x33D70A
+     - zero gains, p1 = 0.995, p2 = 0.95, biquad double root at 0.9
+
+The other registers keep their reset values. The far end sends 20,000 training
+symbols, so hand-over (near symbol 17,000) comes before its data starts. Pole
+steps of 2^-21 in gear 1 made the biquad of ch15 diverge in the float model, so
+the pole gears keep a factor of two from that.
+
 Mutants
 -------
 
@@ -187,7 +308,9 @@ cycle counts far more than one that checks every transaction.
 Not run yet
 -----------
 
-* Coverage, formal proofs and the accuracy and convergence targets. They need
+* The accuracy and convergence targets are defined but have not passed,
+  because the RTL does not adapt yet.
+* Coverage and formal proofs. They need
   the units that are not built (tails, adaptation, echo canceller, timing
   recovery), and the requirements add them to CI once every unit runs at the
   top level.

@@ -6,11 +6,10 @@ TARGET_BIN := build/top/bq1/Vpk_tb_top  # the BIQUAD_ENABLE = 1 build of top.mk
 ADAPT_CASES := dv/tests/cases/adapt
 TARGET_REPORT := $(PYTHON) dv/python/pk_accuracy_report.py
 
-# One table row gives the channel, noise, seed and run plan of one run
-# (name sigma seed train_len symbols window_start window_end ...)
-define target_args
-+CHANNEL=$$1 +SIGMA=$$2 +SEED=$$3 +TRAIN_LEN=$$4 +SYMBOLS=$$5 +WIN_START=$$6 +WIN_END=$$7
-endef
+# One table row gives the channel, noise, seed and run plan of one run, columns 1 to 7 and 15
+TARGET_COLUMNS := cut -d' ' -f1-7,15
+target_args = +CHANNEL=$$1 +SIGMA=$$2 +SEED=$$3 +TRAIN_LEN=$$4 +SYMBOLS=$$5 +WIN_START=$$6 \
+  +WIN_END=$$7 +TRAIN_MIN=$$8
 
 .PHONY: accuracy convergence test_accuracy_short test_convergence_short float_tables
 
@@ -19,7 +18,7 @@ TEST_TARGETS += test_accuracy_short test_convergence_short
 # All 40 channels, two runs at a time
 accuracy: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD)/accuracy; \
-	grep -v '^//' $(ADAPT_CASES)/accuracy.txt | cut -d' ' -f1-7 | \
+	grep -v '^//' $(ADAPT_CASES)/accuracy.txt | $(TARGET_COLUMNS) | \
 	xargs -P 2 -L 1 sh -c 'timeout 10800 $(TARGET_BIN) +TEST=accuracy $(target_args) \
 	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/accuracy/$$1.log 2>&1; \
 	  echo "$$1 finished, status $$?"' run; \
@@ -28,7 +27,7 @@ accuracy: $(TARGET_BIN)
 # The worst channel at the noise level where the float model reaches 24 dB
 convergence: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
-	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | cut -d' ' -f1-7); \
+	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | $(TARGET_COLUMNS)); \
 	timeout 10800 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 \
 	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence.log 2>&1; \
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence.txt $(TARGET_BUILD)/convergence.log
@@ -36,20 +35,18 @@ convergence: $(TARGET_BIN)
 # CI: one light channel with a short SNR window
 test_accuracy_short: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD)/accuracy_short; \
-	set -- $$(grep -v '^//' $(ADAPT_CASES)/accuracy_short.txt | cut -d' ' -f1-7); \
+	set -- $$(grep -v '^//' $(ADAPT_CASES)/accuracy_short.txt | $(TARGET_COLUMNS)); \
 	timeout 600 $(TARGET_BIN) +TEST=accuracy $(target_args) $(TOP_RUN_FLAGS) \
 	  > $(TARGET_BUILD)/accuracy_short/$$1.log 2>&1; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy_short.txt $(TARGET_BUILD)/accuracy_short
 
-# CI: the convergence run, stopped 3,000 symbols after the float model locks
+# CI: the convergence run with a shorter TRAIN, stopped 3,000 symbols after the float model locks
 test_convergence_short: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
-	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | cut -d' ' -f1-7); \
-	lock=$$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | cut -d' ' -f9); \
-	set -- "$$1" "$$2" "$$3" "$$4" "$$((lock + 3000))" 0 0; \
+	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence_short.txt | $(TARGET_COLUMNS)); \
 	timeout 600 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 \
 	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence_short.log 2>&1; \
-	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence.txt \
+	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence_short.txt \
 	  $(TARGET_BUILD)/convergence_short.log
 
 # Rewrites the float64 tables and the start-up configuration

@@ -7,6 +7,7 @@ TOLERANCE_DB = 0.5
 REQUIRED_FRACTION = 0.9
 
 RESULT = re.compile(r"^RESULT (accuracy|convergence) (ch\d\d) (.*)$")
+FIRST = re.compile(r"first ADC sample (\d+)")
 
 
 def read_table(path):
@@ -17,7 +18,8 @@ def read_table(path):
                 continue
             words = line.split()
             rows.append({"name": words[0], "sigma": float(words[1]), "seed": int(words[2]),
-                         "snr_db": float(words[7]), "first_lock": int(words[8])})
+                         "snr_db": float(words[7]), "first_lock": int(words[8]),
+                         "first_sample": int(words[11])})
     return rows
 
 
@@ -27,15 +29,27 @@ def read_log(path, test):
         return None
     fields = None
     passed = False
+    first_sample = None
     with open(path, errors="replace") as handle:
         for line in handle:
+            match = FIRST.search(line)
+            if match:
+                first_sample = int(match.group(1))
             match = RESULT.match(line.strip())
             if match and match.group(1) == test:
                 words = match.group(3).split()
                 fields = dict(zip(words[0::2], words[1::2]))
             if line.startswith("PASS %s" % test):
                 passed = True
-    return {"fields": fields, "passed": passed}
+    return {"fields": fields, "passed": passed, "first_sample": first_sample}
+
+
+def sample_note(row, log):
+    # The float run only sees the same noise and symbols when the grid starts on the same sample
+    if log["first_sample"] == row["first_sample"]:
+        return ""
+    return " (grid starts on sample %s, float model on %d)" % (log["first_sample"],
+                                                              row["first_sample"])
 
 
 def accuracy(table, logs):
@@ -61,9 +75,9 @@ def accuracy(table, logs):
             misses.append(row["name"])
         if not log["passed"]:
             broken.append(row["name"])
-        lines.append("%-6s %9.2f %9.2f %+7.2f %-6s %s" % (
+        lines.append("%-6s %9.2f %9.2f %+7.2f %-6s %s%s" % (
             row["name"], rtl, row["snr_db"], diff, "pass" if ok else "miss",
-            "pass" if log["passed"] else "FAIL"))
+            "pass" if log["passed"] else "FAIL", sample_note(row, log)))
     print("\n".join(lines))
     need = int(-(-REQUIRED_FRACTION * len(rows) // 1))
     for name in misses:
@@ -92,7 +106,8 @@ def convergence(table, log_path):
     print("%s sigma %.6g: lock at symbol %s (%s after reset, limit %s), float model lock at "
           "symbol %d, SNR %s dB (float %.2f dB)" % (
               row["name"], row["sigma"], fields.get("lock_symbol"), fields.get("since_reset"),
-              fields.get("limit"), row["first_lock"], fields.get("snr_db"), row["snr_db"]))
+              fields.get("limit"), row["first_lock"], fields.get("snr_db"), row["snr_db"])
+          + sample_note(row, log))
     ok = log["passed"]
     print("convergence: %s" % ("PASSED" if ok else "FAILED (see %s)" % log_path))
     return 0 if ok else 1

@@ -80,7 +80,7 @@ class Startup:
         self.snap_count = 0x400
         self.rollback_limit = 4
         self.agc_len = 0x100
-        self.train_min = 0x2000
+        self.train_min = 0x4000
         self.train_verify = 64
         self.budgets = (0x2000, 0x10000, 0x4000, 0x40000, 0x10000)
         self.snap_en = 1
@@ -93,9 +93,9 @@ class Startup:
         self.pole_start = 32
         self.gear_ffe = (12, 13, 14, 15)
         self.gear_dfe = (14, 15, 16, 17)
-        self.gear_gain = (18, 19, 20, 21)
-        self.gear_pole = (24, 25, 26, 27)
-        self.gear_len = (32, 64, 128)
+        self.gear_gain = (17, 18, 19, 20)
+        self.gear_pole = (22, 23, 24, 25)
+        self.gear_len = (32, 64, 256)
         self.freeze_thr = 0x200
         self.freeze_hold = 8
 
@@ -343,6 +343,9 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
     thr_hand = cfg.thr_handover / 65536.0
     thr_on = cfg.thr_lock_on / 65536.0
     thr_off = cfg.thr_lock_off / 65536.0
+    thr_rollback = cfg.thr_rollback / 65536.0
+    rollback_requests = 0
+    lock_drops = 0
     state = AGC
     state_hist = [AGC, AGC, AGC]  # state after symbols k-3, k-2, k-1
     in_state = 0
@@ -470,7 +473,10 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
             ref = d2
         e_loop = min(128.0, max(-128.0, z - ref))
         e = min(8.0 - 1.0 / 256.0, max(-8.0, e_loop))
+        mse_before = mse
         mse += (e * e - mse) * m_shift
+        if first_lock is not None and mse_before <= thr_rollback < mse:
+            rollback_requests += 1
         errors[k] = e
         decision_levels[k] = level
         if window[0] <= k < window[1]:
@@ -560,6 +566,7 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
                     data_lock_seen = True
             elif lock and mse > thr_off:
                 lock = False
+                lock_drops += 1
         budget = budgets.get(state, 0)
         if new_state == state and budget and ticks > budget and not (
                 state == DATA and data_lock_seen):
@@ -597,6 +604,9 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
         "window_symbols": count_e2,
         "window_not_data": errors_window,
         "symbol_errors": symbol_errors,
+        "rollback_requests": rollback_requests,
+        "lock_drops": lock_drops,
+        "first_sample": s0,
         "delay": delay,
         "first_lock": first_lock,
         "final_state": STATE_NAMES[state],
@@ -633,13 +643,15 @@ def write_startup(path, cfg):
 
 def write_results(path, rows, note):
     lines = [HEADER + " " + note + " Columns: name sigma seed train_len symbols window_start "
-             "window_end snr_db first_lock symbol_errors final_state."]
+             "window_end snr_db first_lock symbol_errors final_state first_sample "
+             "rollback_requests lock_drops train_min."]
     for r in rows:
-        lines.append("%s %.6g %d %d %d %d %d %.2f %d %d %s" % (
+        lines.append("%s %.6g %d %d %d %d %d %.2f %d %d %s %d %d %d %d" % (
             r["channel"], r["sigma"], r["seed"], r["train_len"], r["symbols"], r["window"][0],
             r["window"][1],
             r["snr_db"], -1 if r["first_lock"] is None else r["first_lock"],
-            -1 if r["symbol_errors"] is None else r["symbol_errors"], r["final_state"]))
+            -1 if r["symbol_errors"] is None else r["symbol_errors"], r["final_state"],
+            r["first_sample"], r["rollback_requests"], r["lock_drops"], r["train_min"]))
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
@@ -673,10 +685,16 @@ def channel_config(cfg, name):
 
 # Runs of the testbench: far-end training length, run length and SNR window, in symbols
 PLANS = {
-    "accuracy": {"train_len": 12000, "symbols": 30000, "window": (20000, 30000)},
-    "accuracy_short": {"train_len": 12000, "symbols": 10000, "window": (6000, 10000)},
-    "convergence": {"train_len": 12000, "symbols": 30000, "window": (20000, 30000)},
+    "accuracy": {"train_len": 20000, "symbols": 34000, "window": (24000, 34000)},
+    "accuracy_short": {"train_len": 20000, "symbols": 10000, "window": (6000, 10000)},
+    "convergence": {"train_len": 20000, "symbols": 34000, "window": (24000, 34000)},
+    "convergence_short": {"train_len": 20000, "symbols": 12000, "window": (0, 0)},
 }
+SHORT_TRAIN_MIN = 0x1000  # TRAIN_CFG.MIN of the short convergence run
+SHORT_MARGIN = 3000  # symbols the short convergence run goes on after the float model locks
+
+# The BFM sample that the testbench's restart release makes interpolant 0
+FIRST_SAMPLE = 14
 SHORT_CHANNEL = "ch04"
 CONVERGENCE_LIMIT = 150000
 
@@ -688,11 +706,14 @@ def seed_of(name):
 def run_one(job):
     channel, cfg, sigma, plan = job
     start = time.time()
+    cfg = cfg.copy(**plan.get("fields", {}))
     result = run(channel, channel_config(cfg, channel.name), sigma, seed=seed_of(channel.name),
-                 symbols=plan["symbols"], train_len=plan["train_len"], window=plan["window"])
+                 symbols=plan["symbols"], train_len=plan["train_len"], window=plan["window"],
+                 s0=FIRST_SAMPLE)
     result["seconds"] = time.time() - start
     result["symbols"] = plan["symbols"]
     result["train_len"] = plan["train_len"]
+    result["train_min"] = cfg.train_min
     result["window"] = plan["window"]
     for key in ("trace", "errors", "decided", "ffe", "dfe"):
         result.pop(key, None)
@@ -723,10 +744,11 @@ def sigma_for_snr(channel, cfg, plan, target_db, low, high, steps):
 
 
 def print_row(r):
-    print("%s sigma=%.5g snr=%.2f lock=%s errors=%s delay=%s state=%s agc=%.2f "
-          "p=%.5f %.5f a=%.5f %.5f g=%.3f %.3f %.3f proj=%d rej=%d %.1fs" % (
+    print("%s sigma=%.5g snr=%.2f lock=%s errors=%s delay=%s state=%s rollback=%d drops=%d "
+          "agc=%.2f p=%.5f %.5f a=%.5f %.5f g=%.3f %.3f %.3f proj=%d rej=%d %.1fs" % (
               r["channel"], r["sigma"], r["snr_db"], r["first_lock"], r["symbol_errors"],
-              r["delay"], r["final_state"], r["agc_gain"], *r["poles"], *r["gains"],
+              r["delay"], r["final_state"], r["rollback_requests"], r["lock_drops"],
+              r["agc_gain"], *r["poles"], *r["gains"],
               r["projections"], r["rejections"], r.get("seconds", 0.0)), flush=True)
 
 
@@ -769,6 +791,12 @@ def main(argv=None):
         print("bisection sigma=%.6g snr=%.2f" % (s, snr))
     conv = run_one((worst, cfg, sigma_24, PLANS["convergence"]))
     print_row(conv)
+    plan = dict(PLANS["convergence_short"], fields={"train_min": SHORT_TRAIN_MIN})
+    conv_short = run_one((worst, cfg, sigma_24, plan))
+    if conv_short["first_lock"] is not None:
+        plan["symbols"] = conv_short["first_lock"] + SHORT_MARGIN
+        conv_short = run_one((worst, cfg, sigma_24, plan))
+    print_row(conv_short)
     print("all runs in %.0f s" % (time.time() - start))
 
     os.makedirs(ADAPT_DIR, exist_ok=True)
@@ -780,6 +808,9 @@ def main(argv=None):
     write_results(os.path.join(ADAPT_DIR, "convergence.txt"), [conv],
                   "Worst channel at the noise level where this model reaches 24 dB, "
                   "lock required within %d symbols." % CONVERGENCE_LIMIT)
+    write_results(os.path.join(ADAPT_DIR, "convergence_short.txt"), [conv_short],
+                  "Short convergence run for CI with TRAIN_CFG.MIN = %d, stopped %d symbols "
+                  "after this model locks." % (SHORT_TRAIN_MIN, SHORT_MARGIN))
     return 0
 
 

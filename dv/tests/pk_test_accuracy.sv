@@ -7,6 +7,7 @@ int acc_symbols = 30000;
 int acc_window_start = 20000;
 int acc_window_end = 30000;
 int acc_limit = 150000;
+int acc_train_min = -1;  // TRAIN_CFG.MIN override, or -1
 bit [31:0] acc_ctrl = 0;
 int acc_cursor = 8;
 
@@ -48,6 +49,7 @@ task automatic acc_plusargs();
   void'($value$plusargs("WIN_START=%d", acc_window_start));
   void'($value$plusargs("WIN_END=%d", acc_window_end));
   void'($value$plusargs("LIMIT=%d", acc_limit));
+  void'($value$plusargs("TRAIN_MIN=%d", acc_train_min));
   if (acc_channel.len() != 4 || acc_channel.substr(0, 1) != "ch")
     $fatal(1, "bad +CHANNEL=%s, expected chNN", acc_channel);
   max_cycles = 32 * longint'(acc_symbols + 4000) + 200000;
@@ -86,6 +88,7 @@ task automatic acc_configure(input int channel);
       if (acc_cursor < 0) $fatal(1, "%s: bank words before CURSOR", path);
       bank_buf[(offset-R_SHADOW)/4] = int'(sext(longint'(value[23:0]), 24));
     end else begin
+      if (name == "TRAIN_CFG" && acc_train_min >= 0) value[15:0] = 16'(acc_train_min);
       wr(12'(offset), value);
       if (name == "CURSOR") begin
         acc_cursor = int'(value[4:0]);
