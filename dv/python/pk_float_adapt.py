@@ -387,31 +387,32 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
         if prop is not None and k >= 3:
             pending[(k - 3) % 4] = None
             dc, db, dg, dp = prop
-            if dc is not None:
-                c += dc
-                np.clip(c, -4.0, 4.0, out=c)
-            if db is not None:
-                b += db
-                np.clip(b, -4.0, 4.0, out=b)
-            if dg is not None:
-                g1 = min(1.0, max(-1.0, g1 + dg[0]))
-                g2 = min(1.0, max(-1.0, g2 + dg[1]))
-                gb = min(1.0, max(-1.0, gb + dg[2]))
+            accepted = True
+
+            # Region test of the proposed poles, then projection, else the whole bank is rejected
             if dp is not None:
                 q1, q2 = p1 + dp[0], p2 + dp[1]
-                r1, r2 = a1 + dp[2], a2 + dp[3]
-                if not enb:
-                    r1, r2 = a1, a2
-                if region_ok(q1, q2, r1, r2, rmax) or (not enb and abs(q1) <= rmax
-                                                        and abs(q2) <= rmax):
-                    p1, p2, a1, a2 = q1, q2, r1, r2
-                else:
+                r1, r2 = (a1 + dp[2], a2 + dp[3]) if enb else (a1, a2)
+                if not region_ok(q1, q2, r1, r2, rmax):
                     q1, q2, r1, r2 = project(q1, q2, r1, r2, rmax)
                     if region_ok(q1, q2, r1, r2, rmax):
-                        p1, p2, a1, a2 = q1, q2, r1, r2
                         projections += 1
                     else:
                         rejections += 1
+                        accepted = False
+                if accepted:
+                    p1, p2, a1, a2 = q1, q2, r1, r2
+            if accepted:
+                if dc is not None:
+                    c += dc
+                    np.clip(c, -4.0, 4.0, out=c)
+                if db is not None:
+                    b += db
+                    np.clip(b, -4.0, 4.0, out=b)
+                if dg is not None:
+                    g1 = min(1.0, max(-1.0, g1 + dg[0]))
+                    g2 = min(1.0, max(-1.0, g2 + dg[1]))
+                    gb = min(1.0, max(-1.0, gb + dg[2]))
 
         # SAMPLES 2k AND 2k+1
         st_old = state_hist[1]  # state after symbol k - 2
