@@ -164,7 +164,8 @@ noise for a given seed, echo off, phase 0, no ppm offset). The SNR is
        bit-exact against the reference model
    * - ``make convergence``
      - the worst channel at the noise level where the float model reaches
-       24 dB, 34,000 symbols
+       24 dB, until lock or 150,000 symbols after reset, then on to symbol
+       34,000
      - lock (MSE below THR_LOCK_ON in DATA) within 150,000 symbols of reset,
        bit-exact
    * - test_accuracy_short (CI)

@@ -24,7 +24,8 @@ accuracy: $(TARGET_BIN)
 	  echo "$$1 finished, status $$?"' run; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy.txt $(TARGET_BUILD)/accuracy
 
-# The worst channel at the noise level where the float model reaches 24 dB
+# The worst channel at the noise level where the float model reaches 24 dB, run on until lock or
+# 150,000 symbols after reset
 convergence: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | $(TARGET_COLUMNS)); \
@@ -40,11 +41,12 @@ test_accuracy_short: $(TARGET_BIN)
 	  > $(TARGET_BUILD)/accuracy_short/$$1.log 2>&1; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy_short.txt $(TARGET_BUILD)/accuracy_short
 
-# CI: the convergence run with a shorter TRAIN, stopped 3,000 symbols after the float model locks
+# CI: the convergence run with a shorter TRAIN, which must lock within 3,000 symbols of the float
+# model
 test_convergence_short: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence_short.txt | $(TARGET_COLUMNS)); \
-	timeout 600 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 \
+	timeout 600 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=$$5 \
 	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence_short.log 2>&1; \
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence_short.txt \
 	  $(TARGET_BUILD)/convergence_short.log

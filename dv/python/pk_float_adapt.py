@@ -761,6 +761,8 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--write", action="store_true", help="rewrite the case tables")
     args = parser.parse_args(argv)
+    if args.write and (args.channels or args.sigma is not None):
+        parser.error("--write runs the whole set at the reference noise")
 
     index = read_index()
     sigma_ref = float(index["reference_sigma"])

@@ -2,10 +2,10 @@
 
 string acc_channel = "ch33";
 real acc_sigma = 0.003;
-int acc_train_len = 12000;
-int acc_symbols = 30000;
-int acc_window_start = 20000;
-int acc_window_end = 30000;
+int acc_train_len = 20000;
+int acc_symbols = 34000;
+int acc_window_start = 24000;
+int acc_window_end = 34000;
 int acc_limit = 150000;
 int acc_train_min = -1;  // TRAIN_CFG.MIN override, or -1
 bit [31:0] acc_ctrl = 0;
@@ -34,7 +34,7 @@ always @(negedge clk) begin
     acc_symbol++;
   end
   if (acc_running && lock === 1'b1 && !acc_lock_q && acc_lock_symbol < 0) begin
-    acc_lock_symbol = acc_symbol;
+    acc_lock_symbol = acc_symbol - 1;  // the decision that crossed
     acc_lock_cycle = cyc;
   end
   if (acc_running && lock === 1'b0 && acc_lock_q) acc_lock_drops++;
@@ -52,7 +52,7 @@ task automatic acc_plusargs();
   void'($value$plusargs("TRAIN_MIN=%d", acc_train_min));
   if (acc_channel.len() != 4 || acc_channel.substr(0, 1) != "ch")
     $fatal(1, "bad +CHANNEL=%s, expected chNN", acc_channel);
-  max_cycles = 32 * longint'(acc_symbols + 4000) + 200000;
+  max_cycles = 32 * longint'((acc_symbols > acc_limit ? acc_symbols : acc_limit) + 4000) + 200000;
 endtask
 
 // Reads the start-up registers and the tail words of the initial bank, written during restart
@@ -149,10 +149,10 @@ endtask
 task automatic test_convergence();
   longint since_reset;
   acc_start();
-  while (acc_lock_symbol < 0 && acc_symbol < acc_symbols && errors == 0) acc_run_to(
-      acc_symbol + 1024);
+  while (acc_lock_symbol < 0 && (cyc - acc_reset_cycle) / 32 < acc_limit && errors == 0)
+    acc_run_to(acc_symbol + 1024);
   if (acc_lock_symbol < 0) begin
-    fail($sformatf("no lock within %0d symbols", acc_symbols));
+    fail($sformatf("no lock within %0d symbols of reset", acc_limit));
     since_reset = -1;
   end else begin
     since_reset = (acc_lock_cycle - acc_reset_cycle) / 32;
