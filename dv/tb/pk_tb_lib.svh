@@ -290,6 +290,9 @@ task automatic run_test(input string name);
     "tr_slip": test_tr_slip();
     "tr_cursor_slips": test_tr_cursor_slips();
     "tr_drift": test_tr_drift();
+
+    "accuracy": test_accuracy();
+    "convergence": test_convergence();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -409,6 +409,8 @@ module pk_tb_top;
   `include "pk_test_ec.sv"
   `include "pk_test_tr.sv"
 
+  `include "pk_test_accuracy.sv"
+
   initial begin
     int verbose;
     longint mc;
