@@ -69,35 +69,50 @@ $(TOP_BUILD)/b%/Vpk_tb_top: $(TOP_RTL_DEPS) $(TOP_TB_DEPS) $(TOP_CHK)
 
 top_build: $(foreach c,$(TOP_CONFIGS),$(call top_bin,$(c)))
 
-# Builds run one after the other inside the recipe, so a run never takes more than two jobs
-# and a build that fails only fails its own tests.
-define top_run_list
-	@mkdir -p $(TOP_BUILD)/logs; pass=0; failed=0; broken=""; \
-	for c in $(sort $(foreach t,$(1),$(word 2,$(subst :, ,$(t))))); do \
-	  $(MAKE) --no-print-directory $(TOP_BUILD)/b$$c/Vpk_tb_top || broken="$$broken $$c"; \
+# Every run is its own target, so make spreads the builds and the runs over
+# the jobs it has, and a run that did not change is not repeated. A run listed
+# in TOP_XFAIL is a known failure: it runs and is reported, and does not fail
+# test_top (see the known issues).
+TOP_XFAIL :=
+
+top_field = $(word $(2),$(subst :, ,$(1)))
+
+# top_case: name, build, seed, result suffix, timeout, extra arguments
+define top_case
+$(TOP_BUILD)/res/$(1).$(2)$(4).res: $(call top_bin,$(2)) $(wildcard dv/tests/cases/*/*)
+	@mkdir -p $(TOP_BUILD)/res $(TOP_BUILD)/logs; log=$(TOP_BUILD)/logs/$(1).$(2)$(4).log; \
+	if timeout $(5) $(call top_bin,$(2)) +TEST=$(1) +SEED=$(3) $(TOP_RUN_FLAGS) $(6) $(TOP_ARGS) \
+	     > $$$$log 2>&1 && grep -q "^PASS $(1)" $$$$log; then \
+	  echo "PASS $(1).$(2)" > $$@; \
+	else \
+	  echo "FAIL $(1).$(2) (see $$$$log)" > $$@; \
+	fi; \
+	cat $$@
+endef
+
+$(foreach t,$(TOP_TESTS),$(eval $(call top_case,$(call top_field,$(t),1),$(call top_field,$(t),2),$(call top_field,$(t),3),,600,)))
+$(foreach t,$(TOP_LONG_TESTS),$(eval $(call top_case,$(call top_field,$(t),1),$(call top_field,$(t),2),$(call top_field,$(t),3),.long,7200,$(TOP_LONG_ARGS))))
+
+top_results = $(foreach t,$(1),$(TOP_BUILD)/res/$(call top_field,$(t),1).$(call top_field,$(t),2)$(2).res)
+
+# top_summary: result files; a failure outside TOP_XFAIL fails the target
+define top_summary
+	@pass=0; failed=0; known=0; \
+	for r in $(1); do \
+	  read -r verdict id rest < $$r; \
+	  if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); \
+	  elif [[ " $(TOP_XFAIL) " == *" $$id "* ]]; then known=$$((known + 1)); echo "known failure: $$id $$rest"; \
+	  else failed=$$((failed + 1)); echo "FAIL $$id $$rest"; fi; \
 	done; \
-	for t in $(1); do \
-	  name=$${t%%:*}; rest=$${t#*:}; cfg=$${rest%%:*}; seed=$${rest#*:}; \
-	  log=$(TOP_BUILD)/logs/$$name.$$cfg$(2).log; \
-	  if [[ " $$broken " == *" $$cfg "* ]]; then \
-	    echo "FAIL $$name.$$cfg (build $$cfg failed, see $(TOP_BUILD)/b$$cfg.build.log)"; \
-	    failed=$$((failed + 1)); \
-	  elif timeout $(3) $(TOP_BUILD)/b$$cfg/Vpk_tb_top +TEST=$$name +SEED=$$seed \
-	       $(TOP_RUN_FLAGS) $(4) $(TOP_ARGS) > $$log 2>&1 && grep -q "^PASS $$name" $$log; then \
-	    echo "PASS $$name.$$cfg"; pass=$$((pass + 1)); \
-	  else \
-	    echo "FAIL $$name.$$cfg (see $$log)"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$failed failed"; \
+	echo "top: $$pass passed, $$failed failed, $$known known failures"; \
 	test $$failed -eq 0
 endef
 
-test_top:
-	$(call top_run_list,$(TOP_TESTS),,600,)
+test_top: $(call top_results,$(TOP_TESTS))
+	$(call top_summary,$^)
 
-test_top_long:
-	$(call top_run_list,$(TOP_LONG_TESTS),.long,7200,$(TOP_LONG_ARGS))
+test_top_long: $(call top_results,$(TOP_LONG_TESTS),.long)
+	$(call top_summary,$^)
 
 test_top_one: $(call top_bin,$(CONFIG))
 	@mkdir -p $(TOP_BUILD)/logs; log=$(TOP_BUILD)/logs/$(TEST).$(CONFIG).log; \
