@@ -1109,8 +1109,10 @@ makes none when no group is updated and in these cases:
   j - 1 and j, which were computed under the bank it replaced, and symbol
   j + 1 computes its sensitivities from sigma_i[j] = alpha[j] = alpha[j-1] = 0.
 
-Every proposal is a whole bank: the words that are not updated are those of A
-after boundary k + 1. A word that saturates, and a sensitivity or gradient
+The update of symbol k uses CTRL.ADAPT_EN, ADAPT_CFG, the gear tables, GEAR_LEN
+and FREEZE as they stand in the dec_strobe cycle of symbol k. Every proposal is
+a whole bank: the words that are not updated are those of A after boundary
+k + 1. A word that saturates, and a sensitivity or gradient
 factor that saturates, counts once per symbol in CNT_SAT_ADAPT.
 
 Gears

@@ -2,7 +2,7 @@
 
 PYTHON ?= python3
 TARGET_BUILD := $(or $(BUILD),build)/targets
-TARGET_BIN := build/top/bq1/Vpk_tb_top  # the BIQUAD_ENABLE = 1 build of top.mk
+TARGET_BIN := build/top/b0_0_1/Vpk_tb_top  # the 0_0_1 build of top.mk
 ADAPT_CASES := dv/tests/cases/adapt
 TARGET_REPORT := $(PYTHON) dv/python/pk_accuracy_report.py
 
