@@ -5,7 +5,9 @@ The architecture plan was reviewed before design by engineers who had no part
 in it, from the requirements and the plan alone. Each row below is a fault that
 was shown with a concrete failing case, together with the change we made and
 the test or run that covers it. Rows S1 to S6 come from a second reading of the
-plan and the requirements. Where the covering test does not exist yet, the row
+plan and the requirements. Rows N1 to N6 come from a review of the tail
+sections, adaptation, proposals, echo canceller and timing recovery sections
+of the specification, made the same way before those units were merged. Where the covering test does not exist yet, the row
 says so, and the case is carried in the known issues.
 
 .. list-table::
@@ -130,3 +132,56 @@ says so, and the case is carried in the known issues.
      - From a capture request until S has taken A, reads and writes of S get
        PSLVERR and STATUS.CAPTURE_PEND is set.
      - apb_capture (reads and writes of S during a capture), test_regs.
+   * - N1
+     - A snapshot taken at the boundary where an rmax change lands stores A as
+       it was before the projection. With A.p1 = 0.99951 and rmax lowered to
+       0.98438, C keeps 0.99951, becomes G, and a later rollback loads a pole
+       outside rmax.
+     - high
+     - A snapshot at that boundary takes the projected A (the design already
+       did, the specification now says so).
+     - test_mon (rmax change meeting a snapshot take and a promote, region
+       assertion on A, C and G).
+   * - N2
+     - The rmax change copies are taken up to 64 cycles before the boundary
+       that applies them. A rollback, snapshot or proposal landing meanwhile
+       is undone or left unprojected.
+     - high
+     - Every bank change restarts the projection, so the copies applied are
+       those of the banks at the applying boundary. The change takes at most
+       64 cycles after the write or the last bank change.
+     - test_mon (rmax change meeting a rollback, a commit, snapshots and
+       proposals within its 64 cycles).
+   * - N3
+     - In reject mode a rejected proposal dropped the FFE, DFE and gain words
+       with the poles, so training stalled on a channel that pushes a pole
+       outwards, and in DATA each rejection arms a rollback.
+     - high
+     - A rejected proposal lands its FFE, DFE and gain words and keeps A's
+       poles. Reject mode is documented as unsuited to a pole riding the
+       boundary, which needs project mode. The rollback on rejection stays,
+       because the recovery target asks for the last good bank within 4
+       symbols.
+     - test_mon (rejections with and without a snapshot), adapt_recovery.
+   * - N4
+     - The biquad state (S32F16) saturates on 20 % of symbols with a double
+       root at 0.998, inside the default rmax, and the biquad sensitivities
+       (S32F12) are pinned at their limit near merged roots above about 0.99.
+     - high
+     - Not fixed. Listed in the known issues with the usable range of the
+       biquad. A programmable input shift of the biquad and scaled
+       sensitivities are the proposed fix.
+     - None yet.
+   * - N5
+     - With a2 at its negative bound, the projected a1 magnitude
+       R + floor(a2 INV / 2^22) - 2 can be negative, so the retest fails on a
+       set that a1 = 0 would fix.
+     - low
+     - The magnitude is clamped at zero.
+     - test_mon (a2 = -rmax^2 with a1 pushed out, at several rmax).
+   * - N6
+     - A projected proposal clears the extra pole bits of every pole, so while
+       one pole rides the boundary the others lose their sub-LSB steps.
+     - low
+     - Not fixed. Listed in the known issues.
+     - None yet.

@@ -173,3 +173,8 @@ module pk_adapt_chk #(
   end
 
 endmodule
+
+bind pk_adapt pk_adapt_chk #(
+    .TR_ENABLE    (TR_ENABLE),
+    .BIQUAD_ENABLE(BIQUAD_ENABLE)
+) u_chk (.*);

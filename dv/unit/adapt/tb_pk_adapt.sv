@@ -146,11 +146,6 @@ module tb_pk_adapt #(
       .adapt_sat_evt    (adapt_sat_evt)
   );
 
-  bind pk_adapt pk_adapt_chk #(
-      .TR_ENABLE    (TR_ENABLE),
-      .BIQUAD_ENABLE(BIQUAD_ENABLE)
-  ) u_chk (.*);
-
   // RANDOM NUMBERS
   // xorshift64*, so the run does not depend on the simulator's generator.
   longint unsigned rng_state = 64'h2545_f491_4f6c_dd1d;
