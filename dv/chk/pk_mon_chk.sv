@@ -19,6 +19,9 @@ module pk_mon_chk #(
     input logic                          adapt_prop,
     input logic [         PK_BANK_W-1:0] mon_bank_a,
     input logic [         PK_BANK_W-1:0] mon_bank_p,
+    input logic [         PK_BANK_W-1:0] mon_bank_c,
+    input logic [         PK_BANK_W-1:0] mon_bank_g,
+    input logic                          mon_snap_full,
     input logic [         PK_RMAX_W-1:0] mon_rmax,
     input logic                          mon_commit_pend,
     input logic                          mon_capture_pend,
@@ -158,7 +161,7 @@ module pk_mon_chk #(
   a_bank_a_event :
   assert property (@(posedge clk) disable iff (!rst_n)
       $changed(mon_bank_a) |-> mon_commit_done || mon_rollback_done || mon_rmax_done ||
-      evt_project || $past(mon_prop_take))
+      evt_project || evt_reject || $past(mon_prop_take))
   else begin
     chk_errors++;
     $error("bank A changed without a commit, rollback, rmax change or proposal");
@@ -169,6 +172,22 @@ module pk_mon_chk #(
   else begin
     chk_errors++;
     $error("poles of bank A fail the region test");
+  end
+
+  a_bank_c_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_snap_full |-> chk_region_ok(mon_bank_c, mon_rmax))
+  else begin
+    chk_errors++;
+    $error("poles of snapshot candidate C fail the region test");
+  end
+
+  a_bank_g_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_snap_valid |-> chk_region_ok(mon_bank_g, mon_rmax))
+  else begin
+    chk_errors++;
+    $error("poles of snapshot G fail the region test");
   end
 
   // BANK P AND PROPOSALS
@@ -204,10 +223,12 @@ module pk_mon_chk #(
   end
 
   a_prop_reject :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_reject |-> $stable(mon_bank_a))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_reject |-> mon_bank_a == chk_with_poles($past(mon_bank_p),
+                                                  $past(mon_bank_a[POLE_LSB+:POLES_W])))
   else begin
     chk_errors++;
-    $error("rejected proposal changed bank A");
+    $error("rejected proposal did not land P with the poles of bank A");
   end
 
   a_prop_reject_arms :
@@ -291,7 +312,8 @@ module pk_mon_chk #(
 
   a_refused_keeps_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mon_commit_refused |-> $stable(mon_bank_a) || evt_project || $past(mon_prop_take))
+      mon_commit_refused |-> $stable(mon_bank_a) || evt_project || evt_reject ||
+      $past(mon_prop_take))
   else begin
     chk_errors++;
     $error("refused commit changed bank A without a proposal");
@@ -519,10 +541,16 @@ module pk_mon_chk #(
       else chk_imm_errors <= chk_imm_errors + 1;
       i_bank_a_event :
       assert ((mon_bank_a == chk_bank_a_q) || mon_commit_done || mon_rollback_done ||
-              mon_rmax_done || evt_project || chk_take_q)
+              mon_rmax_done || evt_project || evt_reject || chk_take_q)
       else chk_imm_errors <= chk_imm_errors + 1;
       i_bank_a_region :
       assert (chk_region_ok(mon_bank_a, mon_rmax))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_bank_c_region :
+      assert (!mon_snap_full || chk_region_ok(mon_bank_c, mon_rmax))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_bank_g_region :
+      assert (!mon_snap_valid || chk_region_ok(mon_bank_g, mon_rmax))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_bank_p_after_edge :
       assert (!chk_edge_q || (mon_bank_p == mon_bank_a))
@@ -537,7 +565,9 @@ module pk_mon_chk #(
       assert (!evt_project || (mon_bank_a == chk_with_poles(chk_bank_p_q, chk_prop_poles_q)))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_prop_reject :
-      assert (!evt_reject || (mon_bank_a == chk_bank_a_q))
+      assert (!evt_reject || (mon_bank_a == chk_with_poles(
+          chk_bank_p_q, chk_bank_a_q[POLE_LSB+:POLES_W]
+      )))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_prop_reject_arms :
       assert (!(evt_reject && chk_snap_valid_q) || mon_rollback_pend)
@@ -564,7 +594,8 @@ module pk_mon_chk #(
       assert (!mon_commit_done || (mon_bank_a == chk_keep(chk_shadow_q)))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_refused_keeps_a :
-      assert (!mon_commit_refused || (mon_bank_a == chk_bank_a_q) || evt_project || chk_take_q)
+      assert (!mon_commit_refused || (mon_bank_a == chk_bank_a_q) || evt_project || evt_reject ||
+              chk_take_q)
       else chk_imm_errors <= chk_imm_errors + 1;
       i_commit_exclusive :
       assert (!(mon_commit_done && mon_commit_refused))
@@ -634,6 +665,9 @@ bind pk_mon pk_mon_chk #(
     .adapt_prop        (adapt_prop),
     .mon_bank_a        (mon_bank_a),
     .mon_bank_p        (mon_bank_p),
+    .mon_bank_c        (mon_bank_c),
+    .mon_bank_g        (mon_bank_g),
+    .mon_snap_full     (mon_snap_full),
     .mon_rmax          (mon_rmax),
     .mon_commit_pend   (mon_commit_pend),
     .mon_capture_pend  (mon_capture_pend),

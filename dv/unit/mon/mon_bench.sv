@@ -42,9 +42,18 @@ module mon_bench #(
   localparam int ENG_OFF = 0;
   localparam int ENG_PASS = 1;
   localparam int ENG_PROJECT = 2;
-  localparam int ENG_HARD = 3;  // fails its retest, needs the biquad
+  localparam int ENG_HARD = 3;  // fails its retest, which the a1 clamp rules out
   localparam int ENG_RANDOM = 4;
   localparam int ENG_WORDS = 5;  // no pole written
+  localparam int ENG_BOUND = 6;  // a2 at or past its negative bound, a1 pushed out
+
+  // Bank loads that can meet an rmax change
+  localparam int LOAD_RB = 0;
+  localparam int LOAD_COMMIT = 1;
+  localparam int LOAD_TAKE = 2;
+  localparam int LOAD_PROMOTE = 3;
+  localparam int LOAD_PROP = 4;
+  localparam int LOAD_KINDS = 5;
 
   typedef logic [PK_BANK_W-1:0] bank_t;
 
@@ -201,6 +210,14 @@ module mon_bench #(
     return result;
   endfunction
 
+  function automatic bank_t poles_of(input bank_t words, input bank_t poles);
+    /* verilator no_inline_task */
+    bank_t result;
+    result = words;
+    result[PK_BK_P1*PK_WORD_W+:PK_POLES*PK_WORD_W] = poles[PK_BK_P1*PK_WORD_W+:PK_POLES*PK_WORD_W];
+    return result;
+  endfunction
+
   function automatic longint mag(input longint value);
     return (value < 0) ? -value : value;
   endfunction
@@ -259,6 +276,7 @@ module mon_bench #(
     longint a1;
     longint a2;
     longint inv;
+    longint a1_mag;
     inv = (64'sd1 <<< 44) / r;
     p1  = word_of(bank, PK_BK_P1);
     p2  = word_of(bank, PK_BK_P2);
@@ -268,8 +286,11 @@ module mon_bench #(
     if (mag(p2) > r) p2 = sign_of(p2) * r;
     if (BIQUAD_ENABLE != 0) begin
       if (mag(a2) * SCALE >= r * r) a2 = sign_of(a2) * (ceil_div(r * r, SCALE) - 1);
-      if (mag(a1) * r >= r * r + a2 * SCALE)
-        a1 = sign_of(a1) * (r + floor_div(a2 * inv, SCALE) - 2);
+      if (mag(a1) * r >= r * r + a2 * SCALE) begin
+        a1_mag = r + floor_div(a2 * inv, SCALE) - 2;
+        if (a1_mag < 0) a1_mag = 0;
+        a1 = sign_of(a1) * a1_mag;
+      end
     end
     return with_poles(bank, p1, p2, a1, a2);
   endfunction
@@ -362,6 +383,35 @@ module mon_bench #(
     return with_poles(bank, p1, p2, a1, a2);
   endfunction
 
+  // |a1| that the projection formula gives with a2 = -(ceil(R^2 / 2^22) - 1),
+  // before the clamp at zero
+  function automatic longint bound_a1(input longint r);
+    longint inv;
+    inv = (64'sd1 <<< 44) / r;
+    return r + floor_div(-(ceil_div(r * r, SCALE) - 1) * inv, SCALE) - 2;
+  endfunction
+
+  // a2 at or past -R^2 / 2^22 and a1 outside its bound. Without the biquad
+  // p1 is pushed out instead, so the set still needs a projection.
+  function automatic bank_t bound_bank(input longint r, input int variant);
+    /* verilator no_inline_task */
+    longint k2;
+    longint a2;
+    longint a1;
+    longint p1;
+    k2 = ceil_div(r * r, SCALE);
+    case (variant % 3)
+      0: a2 = -(k2 - 1);
+      1: a2 = -k2 - longint'(rnd(100000));
+      default: a2 = POLE_MIN;
+    endcase
+    a1 = 2 + longint'(rnd(4000000));
+    if (rnd(2) != 0) a1 = -a1;
+    p1 = rand_span(-r, r);
+    if (BIQUAD_ENABLE == 0) p1 = clamp_pole(r + 1 + longint'(rnd(1000)));
+    return keep_words(with_poles(rand_bank(), p1, rand_span(-r, r), clamp_pole(a1), a2));
+  endfunction
+
   function automatic logic [RMAX_W-1:0] rand_rmax();
     int unsigned choice;
     choice = rnd(4);
@@ -412,6 +462,7 @@ module mon_bench #(
     bank_t bank;
     int want;
     want = mode;
+    if (want == ENG_BOUND) return bound_bank(r, int'(rnd(3)));
     if ((want == ENG_HARD) && (BIQUAD_ENABLE == 0)) want = ENG_PROJECT;
     bank = prop_candidate(r);
     for (int i = 0; i < 20000; i++) begin
@@ -467,6 +518,9 @@ module mon_bench #(
   int eng_idx[$];
   longint eng_data[$];
   int tail_rate = 0;  // percent of symbols with a tail rollback request
+  int eng_words_min = 0;  // FFE, DFE and gain writes at least, one of each group first
+  bit eng_fixed = 0;  // propose eng_fixed_bank instead of drawn poles
+  bank_t eng_fixed_bank;
   longint tail_at = -1;
 
   // Writes for the symbol whose window opens now, after its boundary
@@ -480,9 +534,18 @@ module mon_bench #(
     if (eng_t > last) eng_t = last;
     eng_idx.delete();
     eng_data.delete();
-    bank  = prop_poles(eng_mode, longint'(mon_rmax));
+    bank  = eng_fixed ? eng_fixed_bank : prop_poles(eng_mode, longint'(mon_rmax));
     eng_reserve = (rnd(3) == 0) ? WR_LANES : 0;
     extra = int'(rnd(9));
+    if (eng_words_min > 0) begin
+      eng_idx.push_back(PK_BK_FFE + int'(rnd(PK_BK_DFE - PK_BK_FFE)));
+      eng_data.push_back(longint'($urandom()));
+      eng_idx.push_back(PK_BK_DFE + int'(rnd(PK_BK_GAIN - PK_BK_DFE)));
+      eng_data.push_back(longint'($urandom()));
+      eng_idx.push_back(PK_BK_GAIN + int'(rnd(PK_BK_P1 - PK_BK_GAIN)));
+      eng_data.push_back(longint'($urandom()));
+      if (extra < eng_words_min) extra = eng_words_min;
+    end
     for (int i = 0; i < extra; i++) begin
       eng_idx.push_back((rnd(8) == 0) ? PK_BANK_WORDS + int'(rnd(64 - PK_BANK_WORDS)) :
                                         int'(rnd(PK_BK_P1)));
@@ -662,6 +725,20 @@ module mon_bench #(
   int cov_late = 0;
   longint md_last_load = 0;
   longint md_last_bnd = 0;
+  longint md_last_commit = -1000;
+  int md_load_kinds = 0;  // kinds of bank load since the pending rmax write
+  bit md_landing = 0;  // an rmax change lands in the cycle being stepped
+  int cov_rmax_within[LOAD_KINDS] = '{default: 0};  // loads between write and landing
+  int cov_rmax_same[LOAD_KINDS] = '{default: 0};  // loads at the landing boundary
+  int cov_rmax_after_commit = 0;
+
+  // Every change of A, C or G at a boundary starts the rmax projections again.
+  function automatic void note_load(input int kind, input longint k);
+    md_last_load = k;
+    if (md_rmax_act) md_load_kinds = md_load_kinds | (1 << kind);
+    if (md_landing) cov_rmax_same[kind]++;
+    if (kind == LOAD_COMMIT) md_last_commit = k;
+  endfunction
 
   function automatic void count_projection(input bank_t bank, input longint r);
     if (ref_clamp(bank, r) != bank) cov_projected++;
@@ -767,6 +844,7 @@ module mon_bench #(
     bit commit_refuse;
     bit reject_now;
     longint goal;
+    longint rmax_from;
     longint index;
     logic [RMAX_W-1:0] rmax_k;
     bank_t a_before;
@@ -800,7 +878,9 @@ module mon_bench #(
     if ((64'sd4 <<< x.shift) > goal) goal = 64'sd4 <<< x.shift;
     run = x.snap_en && (x.state == PK_SEQ_DATA) && !md_stop && !md_rb_armed;
 
-    // 1: rmax change
+    // 1: rmax change, due 64 cycles after its write or the last bank load
+    md_landing = rmax_landed;
+    rmax_from  = (md_last_load > md_rmax_t) ? md_last_load : md_rmax_t;
     if (rmax_landed) begin
       if (!md_rmax_act) fail_msg("rmax change landed without a pending write");
       else if (!edge_k) fail_msg("rmax change landed away from a boundary");
@@ -811,11 +891,15 @@ module mon_bench #(
       md_a = ref_project(md_a, longint'(md_rmax));
       if (md_c_full) md_c = ref_project(md_c, longint'(md_rmax));
       if (md_snap_valid) md_g = ref_project(md_g, longint'(md_rmax));
+      for (int kind = 0; kind < LOAD_KINDS; kind++)
+        if (md_load_kinds[kind]) cov_rmax_within[kind]++;
+      md_load_kinds = 0;
       md_rmax_act  = 0;
       md_rmax_done = 1;
-    end else if (md_rmax_act && edge_k && (k - md_rmax_t >= RMAX_BUDGET) && !md_rmax_late) begin
+    end else if (md_rmax_act && edge_k && (k - rmax_from >= RMAX_BUDGET) && !md_rmax_late) begin
       md_rmax_late = 1;
-      fail_msg($sformatf("rmax change still pending %0d cycles after the write", k - md_rmax_t));
+      fail_msg($sformatf("rmax change still pending %0d cycles after the write, %0d after a load",
+                         k - md_rmax_t, k - md_last_load));
     end
     a_before = md_a;
 
@@ -829,7 +913,7 @@ module mon_bench #(
       md_rollback_done = 1;
     end
 
-    if (rb_land) md_last_load = k;
+    if (rb_land) note_load(LOAD_RB, k);
     if (md_bnd) begin
       if (k - md_last_bnd == 16) cov_short++;
       md_last_bnd = k;
@@ -840,7 +924,7 @@ module mon_bench #(
     if (md_commit_act && (k >= md_commit_t + COMMIT_CYCLES) &&
         ((md_bnd && !rb_land) || x.restart)) begin
       if (md_commit_pass) begin
-        md_last_load = k;
+        note_load(LOAD_COMMIT, k);
         md_a = md_commit_set;
         md_commit_done = 1;
         commit_take = 1;
@@ -877,9 +961,12 @@ module mon_bench #(
                      ref_pass(ref_clamp(md_prop_bank, longint'(rmax_k)), longint'(rmax_k))) begin
           md_a = ref_clamp(md_p, longint'(rmax_k));
           md_project = 1;
-          md_last_load = k;
+          note_load(LOAD_PROP, k);
           cov_fix++;
         end else begin
+          // A keeps its poles and takes the other words of P.
+          md_a = poles_of(md_p, md_a);
+          note_load(LOAD_PROP, k);
           md_reject = 1;
           reject_now = 1;
           cov_reject++;
@@ -887,7 +974,7 @@ module mon_bench #(
         end
       end
     end
-    if (md_comb.take) md_last_load = k;
+    if (md_comb.take) note_load(LOAD_PROP, k);
     md_comb.reload = md_bnd && (rmax_landed || rb_land || commit_take || md_project);
 
     // 6: snapshot
@@ -896,10 +983,10 @@ module mon_bench #(
         md_c = a_before;
         md_c_full = 1;
         md_count = 0;
-        md_last_load = k;
+        note_load(LOAD_TAKE, k);
       end else if (c_full_0 && (md_count >= goal)) begin
         md_g = md_c;
-        md_last_load = k;
+        note_load(LOAD_PROMOTE, k);
         cov_promotions++;
         md_good_mse = x.mse;
         md_snap_valid = 1;
@@ -966,6 +1053,8 @@ module mon_bench #(
       md_capture_t   = k;
     end
     if (x.rmax_wr) begin
+      if (k - md_last_commit <= 8) cov_rmax_after_commit++;
+      md_load_kinds = 0;
       md_rmax_act = 1;
       md_rmax_t = k;
       md_rmax_late = 0;
@@ -1035,6 +1124,9 @@ module mon_bench #(
   int n_reject = 0;
   int n_take = 0;
   longint at_reject = 0;
+  int n_reject_words = 0;  // rejections whose P differed from A outside the poles
+  bank_t seen_a_q = '0;  // A and P in the cycle before
+  bank_t seen_p_q = '0;
 
   always @(posedge clk) begin
     inputs_t cur;
@@ -1063,8 +1155,13 @@ module mon_bench #(
       if (evt_reject) begin
         n_reject++;
         at_reject = cyc;
+        if (mon_bank_a !== poles_of(seen_p_q, seen_a_q))
+          fail_msg("rejected proposal: bank A is not P with the poles of A");
+        if (poles_of(seen_p_q, seen_a_q) != seen_a_q) n_reject_words++;
       end
     end
+    seen_a_q = mon_bank_a;
+    seen_p_q = u_dut.mon_bank_p;
 
     if (rst_n) begin
       if (mon_commit_done) begin
@@ -1257,6 +1354,8 @@ module mon_bench #(
     eng_mode = ENG_OFF;
     eng_rate = 100;
     eng_latest = 0;
+    eng_words_min = 0;
+    eng_fixed = 0;
     tail_rate = 0;
   endtask
 
@@ -1826,6 +1925,7 @@ module mon_bench #(
     expect_class = mode;
     if ((mode == ENG_HARD) && (BIQUAD_ENABLE == 0)) expect_class = ENG_PROJECT;
     if (mode == ENG_WORDS) expect_class = ENG_PASS;
+    if (mode == ENG_BOUND) expect_class = ENG_PROJECT;
     if (cfg_reject_mode && (expect_class != ENG_PASS)) expect_class = ENG_HARD;
     eng_mode = mode;
     take_0 = cov_take;
@@ -1844,6 +1944,7 @@ module mon_bench #(
 
   task automatic t_prop_outcomes();
     int rollbacks_0;
+    int reject_0;
     begin_test("proposals that pass, project and fail");
     // At the largest rmax some projected biquads still fail their retest.
     set_rmax(PK_RMAX_MAX);
@@ -1853,10 +1954,14 @@ module mon_bench #(
     sym_mode = SYM_MIX;
     step(50);
     rollbacks_0 = n_rollback_done;
+    reject_0 = cov_reject;
     run_proposals(ENG_PASS, 20, 200, "passing poles");
     run_proposals(ENG_PROJECT, 20, 200, "poles inside after projection");
-    run_proposals(ENG_HARD, 10, 300, "poles outside after projection");
+    // These sets failed their retest before a1 was clamped at zero.
+    run_proposals(ENG_BOUND, 10, 300, "a2 on its negative bound with a1 pushed out");
+    if (cov_reject != reject_0) fail_msg("proposal rejected in project mode");
     cfg_reject_mode = 1;
+    run_proposals(ENG_BOUND, 10, 200, "a2 on its negative bound in reject mode");
     run_proposals(ENG_PROJECT, 10, 200, "projectable poles in reject mode");
     run_proposals(ENG_PASS, 10, 200, "passing poles in reject mode");
     cfg_reject_mode = 0;
@@ -1886,16 +1991,12 @@ module mon_bench #(
       sym_mode = (m == 0) ? SYM_32 : SYM_48;
       get_snapshot();
       mse_mode = MSE_HIGH;
-      cfg_reject_mode = (m == 0);
+      cfg_reject_mode = 1;
       set_rmax(PK_RMAX_MAX);
       for (int i = 0; i < 4; i++) begin
         seen = n_rollback_done;
         rejected = at_reject;
-        eng_mode = (m == 0) ? ENG_PROJECT : ENG_HARD;
-        if (BIQUAD_ENABLE == 0) begin
-          eng_mode = ENG_PROJECT;
-          cfg_reject_mode = 1;
-        end
+        eng_mode = (m == 0) ? ENG_PROJECT : ENG_BOUND;
         guard = 0;
         while ((at_reject == rejected) && (guard < 2000)) begin
           step();
@@ -2049,6 +2150,327 @@ module mon_bench #(
     end_test();
   endtask
 
+  // REJECTED PROPOSALS
+  // Reject mode only. With the a1 clamp every projected set passes its
+  // retest, so project mode never rejects and is checked for that.
+  task automatic t_prop_reject_words();
+    int reject_0;
+    int words_0;
+    int rollbacks_0;
+    int guard;
+    begin_test("rejected proposals land their other words");
+    sym_mode = SYM_32;
+    eng_words_min = 3;
+    for (int m = 0; m < 2; m++) begin
+      for (int s = 0; s < 2; s++) begin
+        eng_mode = ENG_OFF;
+        if (s == 0) begin
+          restart_for(20);
+          seq_state = PK_SEQ_DATA;
+          cfg_snap_en = 0;
+          step(40);
+        end else begin
+          cfg_snap_en = 1;
+          get_snapshot();
+        end
+        mse_mode = MSE_HIGH;
+        step(100);
+        reject_0 = n_reject;
+        words_0 = n_reject_words;
+        rollbacks_0 = n_rollback_done;
+        cfg_reject_mode = 1;
+        eng_mode = (m == 0) ? ENG_PROJECT : ENG_BOUND;
+        guard = 0;
+        while ((n_reject - reject_0 < 6) && (guard < 8000)) begin
+          step();
+          guard++;
+        end
+        eng_mode = ENG_OFF;
+        step(120);
+        if (n_reject - reject_0 < 6)
+          fail_msg($sformatf("%0d of 6 rejections seen", n_reject - reject_0));
+        if (n_reject_words - words_0 < 3)
+          fail_msg($sformatf("only %0d rejections carried other words", n_reject_words - words_0));
+        if ((s == 0) && (n_rollback_done != rollbacks_0))
+          fail_msg("rejection without a snapshot armed a rollback");
+        if ((s == 1) && (n_rollback_done - rollbacks_0 < n_reject - reject_0))
+          fail_msg($sformatf("%0d rejections with a snapshot, %0d rollbacks",
+                             n_reject - reject_0, n_rollback_done - rollbacks_0));
+
+        // The same sets in project mode
+        reject_0 = n_reject;
+        cfg_reject_mode = 0;
+        eng_mode = (m == 0) ? ENG_PROJECT : ENG_BOUND;
+        guard = 0;
+        while ((guard < 600) && (n_reject == reject_0)) begin
+          step();
+          guard++;
+        end
+        eng_mode = ENG_OFF;
+        step(120);
+        if (n_reject != reject_0) fail_msg("proposal rejected in project mode");
+      end
+    end
+    eng_words_min = 0;
+    cfg_reject_mode = 0;
+    cfg_snap_en = 1;
+    wait_quiet(400);
+    end_test();
+  endtask
+
+  // A1 CLAMP
+  // On the negative a2 bound the formula for |a1| falls to -2 or -1 for most
+  // R, and the projection must give a1 = 0 and pass. The first radius is the
+  // reset rmax, before any RMAX write.
+  task automatic t_a1_clamp();
+    logic [RMAX_W-1:0] radii[10];
+    longint r;
+    longint k2;
+    longint a1;
+    bank_t bank;
+    bank_t want;
+    int fix_0;
+    int guard;
+    int below_zero;
+    int by_rmax;
+    begin_test("a1 clamped at zero on the negative a2 bound");
+    radii = '{PK_RMAX_MAX, 22'h3F_FBFF, 22'h3C_0001, 22'h33_3333, 22'h30_0000, 22'h2F_FFFF,
+              22'h2A_AAAA, 22'h25_D2F1, 22'h20_0001, RMAX_MIN};
+    if ((n_rmax_done != 0) || (mon_rmax !== PK_RMAX_MAX)) fail_msg("rmax not at its reset value");
+    sym_mode = SYM_32;
+    cfg_snap_en = 0;
+    mse_mode = MSE_HIGH;
+    cfg_reject_mode = 0;
+    below_zero = 0;
+    by_rmax = 0;
+    step(100);
+    for (int i = 0; i < 10; i++) begin
+      r  = longint'(radii[i]);
+      k2 = ceil_div(r * r, SCALE);
+      if (bound_a1(r) < 0) below_zero++;
+
+      // By an rmax change from the largest rmax: a2 = -(K - 1) and |a1| = 2
+      // pass there and fail at R.
+      if (i > 0) begin
+        set_rmax(PK_RMAX_MAX);
+        bank = keep_words(with_poles(rand_bank(), rand_span(-r, r), rand_span(-r, r),
+                                     (rnd(2) != 0) ? 64'sd2 : -64'sd2, -(k2 - 1)));
+        if (ref_pass(bank, longint'(PK_RMAX_MAX))) begin
+          commit_expect(bank, 1, "a set on the bound of the next rmax");
+          want = ref_project(bank, r);
+          set_rmax(radii[i]);
+          by_rmax++;
+          if (mon_bank_a !== want) fail_msg($sformatf("rmax %h: projected A differs", radii[i]));
+          if ((BIQUAD_ENABLE != 0) && (ref_clamp(bank, r) != want))
+            fail_msg($sformatf("rmax %h: projected set zeroed", radii[i]));
+          if ((BIQUAD_ENABLE != 0) && (word_of(mon_bank_a, PK_BK_A1) != 0))
+            fail_msg($sformatf("rmax %h: a1 = %0d after the rmax change", radii[i],
+                               word_of(mon_bank_a, PK_BK_A1)));
+        end else begin
+          set_rmax(radii[i]);
+        end
+      end
+      if (mon_rmax !== radii[i]) fail_msg($sformatf("rmax %h not applied", radii[i]));
+
+      // By proposals in project mode, three bound variants each
+      for (int v = 0; v < 3; v++) begin
+        bank = bound_bank(r, v);
+        want = ref_clamp(bank, r);
+        if (!ref_pass(want, r)) fail_msg("model: projected bound set fails its retest");
+        fix_0 = n_project;
+        eng_fixed_bank = bank;
+        eng_fixed = 1;
+        eng_mode = ENG_PASS;
+        guard = 0;
+        while ((n_project == fix_0) && (guard < 400)) begin
+          step();
+          guard++;
+        end
+        eng_fixed = 0;
+        eng_mode  = ENG_OFF;
+        if (n_project == fix_0) begin
+          fail_msg($sformatf("rmax %h: bound set not projected", radii[i]));
+        end else begin
+          if (mon_bank_a[PK_BK_P1*PK_WORD_W+:PK_POLES*PK_WORD_W] !==
+              want[PK_BK_P1*PK_WORD_W+:PK_POLES*PK_WORD_W])
+            fail_msg($sformatf("rmax %h: projected poles differ", radii[i]));
+          a1 = word_of(mon_bank_a, PK_BK_A1);
+          if ((BIQUAD_ENABLE != 0) && ((a1 != 0) || (word_of(mon_bank_a, PK_BK_A2) != -(k2 - 1))))
+            fail_msg($sformatf("rmax %h: a1 = %0d, a2 = %0d after projection", radii[i], a1,
+                               word_of(mon_bank_a, PK_BK_A2)));
+        end
+        step(80);
+      end
+    end
+    if (below_zero < 8) fail_msg($sformatf("only %0d radii reach the clamp", below_zero));
+    if (by_rmax < 8) fail_msg($sformatf("only %0d radii checked by an rmax change", by_rmax));
+    set_rmax(PK_RMAX_MAX);
+    cfg_snap_en = 1;
+    wait_quiet(400);
+    end_test();
+  endtask
+
+  // RMAX CHANGE MEETING BANK LOADS
+  // The model projects the banks as they stand at the landing boundary, so a
+  // copy made before a later load shows up as a bank mismatch. A commit
+  // cannot be pending with an rmax change, so it lands just before the write.
+  function automatic bit rmax_meets_done(input int within_0[LOAD_KINDS],
+                                         input int same_0[LOAD_KINDS], input int commit_0,
+                                         input int drop_0);
+    for (int kind = 0; kind < LOAD_KINDS; kind++) begin
+      if ((kind != LOAD_COMMIT) && (cov_rmax_within[kind] - within_0[kind] < 3)) return 0;
+      // A proposal at the landing boundary is dropped and counted apart.
+      if ((kind != LOAD_COMMIT) && (kind != LOAD_PROP) && (cov_rmax_same[kind] - same_0[kind] < 1))
+        return 0;
+    end
+    return (cov_rmax_after_commit - commit_0 >= 3) && (cov_drop_rmax - drop_0 >= 2);
+  endfunction
+
+  task automatic t_rmax_meets();
+    int within_0[LOAD_KINDS];
+    int same_0[LOAD_KINDS];
+    int commit_0;
+    int drop_0;
+    int seen;
+    longint w;
+    begin_test("rmax change meeting bank loads");
+    within_0 = cov_rmax_within;
+    same_0 = cov_rmax_same;
+    commit_0 = cov_rmax_after_commit;
+    drop_0 = cov_drop_rmax;
+    sym_mode = SYM_32;
+    cfg_snap_en = 1;
+    get_snapshot();
+    cfg_snap_count = 4;
+    cfg_mse_shift = 0;
+    mse_mode = MSE_LOW;
+    eng_rate = 100;
+    for (int i = 0; i < 300; i++) begin
+      if (rmax_meets_done(within_0, same_0, commit_0, drop_0)) break;
+      sym_mode = (i % 4 == 3) ? SYM_MIX : SYM_32;
+      // Lock rises again, so snapshots resume after a rollback
+      seq_lock = 1;
+      step(2);
+      seq_lock = 0;
+      cfg_reject_mode = (rnd(4) == 0);
+      eng_mode = (rnd(5) == 0) ? ENG_OFF : ENG_RANDOM;
+      if (rnd(3) == 0) begin
+        write_shadow(rand_edge_bank(longint'(mon_rmax)));
+        command_commit();
+        while (mon_commit_pend) step();
+      end
+      seen = n_rmax_done;
+      if (i % 2 == 0) write_rmax(RMAX_W'(rand_span(longint'(RMAX_MIN), longint'(mon_rmax))));
+      else write_rmax(rand_rmax());
+      w = cyc;
+      if ((rnd(3) != 0) && mon_snap_valid) begin
+        wait_cycle(w + longint'(rnd(70)));
+        if (n_rmax_done == seen) begin
+          regs_rollback_req = 1;
+          step();
+          regs_rollback_req = 0;
+        end
+      end
+      wait_rmax_done(seen);
+      step(rnd(40));
+    end
+    eng_mode = ENG_OFF;
+    cfg_reject_mode = 0;
+    cfg_snap_count = 0;
+    cfg_mse_shift = 4;
+    sym_mode = SYM_32;
+    wait_quiet(400);
+    step(100);
+    if (!rmax_meets_done(within_0, same_0, commit_0, drop_0))
+      fail_msg($sformatf(
+               "loads within / at the landing: rollback %0d/%0d, take %0d/%0d, promote %0d/%0d, proposal %0d; commits before %0d, proposals dropped %0d",
+               cov_rmax_within[LOAD_RB] - within_0[LOAD_RB],
+               cov_rmax_same[LOAD_RB] - same_0[LOAD_RB],
+               cov_rmax_within[LOAD_TAKE] - within_0[LOAD_TAKE],
+               cov_rmax_same[LOAD_TAKE] - same_0[LOAD_TAKE],
+               cov_rmax_within[LOAD_PROMOTE] - within_0[LOAD_PROMOTE],
+               cov_rmax_same[LOAD_PROMOTE] - same_0[LOAD_PROMOTE],
+               cov_rmax_within[LOAD_PROP] - within_0[LOAD_PROP],
+               cov_rmax_after_commit - commit_0,
+               cov_drop_rmax - drop_0
+               ));
+    end_test();
+  endtask
+
+  // Boundaries are at least 16 cycles apart, long enough for the projection
+  // lane to see every bank again, so a stale copy can only land in restart,
+  // where every cycle is an edge. Write RMAX 30 cycles before a boundary with
+  // bank loads and start a restart right after it.
+  function automatic bit restart_load_done(input int within_0[LOAD_KINDS], input int landed);
+    for (int kind = 0; kind < LOAD_KINDS; kind++)
+      if ((kind != LOAD_COMMIT) && (cov_rmax_within[kind] - within_0[kind] < 3)) return 0;
+    return landed >= 12;
+  endfunction
+
+  task automatic t_rmax_restart_load();
+    int within_0[LOAD_KINDS];
+    int seen;
+    int landed;
+    longint p;
+    begin_test("rmax change landing in restart after a bank load");
+    within_0 = cov_rmax_within;
+    landed = 0;
+    cfg_snap_en = 1;
+    cfg_snap_count = 4;
+    cfg_mse_shift = 0;
+    mse_mode = MSE_LOW;
+    eng_rate = 100;
+    for (int i = 0; i < 160; i++) begin
+      if (restart_load_done(within_0, landed)) break;
+      sym_mode = SYM_32;
+      seq_state = PK_SEQ_DATA;
+      eng_mode = ENG_RANDOM;
+      cfg_reject_mode = (rnd(4) == 0);
+      step(32 * int'(2 + rnd(6)));
+      wait_quiet(400);
+      wait_pre();
+      p = at_pre;
+      wait_cycle(p + 9);
+      seen = n_rmax_done;
+      if (i % 2 == 0) regs_rmax = RMAX_W'(rand_span(longint'(RMAX_MIN), longint'(mon_rmax)));
+      else regs_rmax = rand_rmax();
+      regs_rmax_wr = 1;
+      step();
+      regs_rmax_wr = 0;
+      if ((rnd(3) == 0) && mon_snap_valid) begin
+        wait_cycle(p + 12);
+        regs_rollback_req = 1;
+        step();
+        regs_rollback_req = 0;
+      end
+      wait_cycle(p + 40);
+      if (n_rmax_done == seen) landed++;
+      dp_restart = 1;
+      seq_state = PK_SEQ_IDLE;
+      seq_lock = 0;
+      step(60);
+      dp_restart = 0;
+      seq_state = PK_SEQ_DATA;
+      if (n_rmax_done != seen + 1) fail_msg("rmax change did not land by the end of the restart");
+    end
+    eng_mode = ENG_OFF;
+    cfg_reject_mode = 0;
+    cfg_snap_count = 0;
+    cfg_mse_shift = 4;
+    wait_quiet(400);
+    step(100);
+    if (!restart_load_done(within_0, landed))
+      fail_msg($sformatf(
+               "%0d changes landed in restart; loads before: rollback %0d, take %0d, promote %0d, proposal %0d",
+               landed,
+               cov_rmax_within[LOAD_RB] - within_0[LOAD_RB],
+               cov_rmax_within[LOAD_TAKE] - within_0[LOAD_TAKE],
+               cov_rmax_within[LOAD_PROMOTE] - within_0[LOAD_PROMOTE],
+               cov_rmax_within[LOAD_PROP] - within_0[LOAD_PROP]
+               ));
+    end_test();
+  endtask
+
   task automatic t_soak();
     int restart_left;
     int unsigned choice;
@@ -2140,6 +2562,12 @@ module mon_bench #(
         "coverage bq%0d: proposals %0d taken, %0d projected, %0d rejected (%0d with a rollback), dropped by %0d rmax, %0d rollback, %0d commit; %0d with a refused commit, %0d with a capture, %0d tail rollback requests",
         BIQUAD_ENABLE, cov_take, cov_fix, cov_reject, cov_reject_rb, cov_drop_rmax, cov_drop_rb,
         cov_drop_commit, cov_prop_refused, cov_prop_capture, cov_tail_rb);
+    $display(
+        "coverage bq%0d: rmax changes meeting rollbacks %0d/%0d, snapshots %0d/%0d, promotions %0d/%0d (within the change/at its boundary), proposals %0d within, %0d right after a commit; %0d rejections with other words",
+        BIQUAD_ENABLE, cov_rmax_within[LOAD_RB], cov_rmax_same[LOAD_RB], cov_rmax_within[LOAD_TAKE],
+        cov_rmax_same[LOAD_TAKE], cov_rmax_within[LOAD_PROMOTE], cov_rmax_same[LOAD_PROMOTE],
+        cov_rmax_within[LOAD_PROP], cov_rmax_after_commit,
+        n_reject_words);
     begin_test("bound checker");
     if ((u_dut.u_mon_chk.chk_errors != 0) || (u_dut.u_mon_chk.chk_imm_errors != 0))
       fail_msg($sformatf(
@@ -2163,6 +2591,7 @@ module mon_bench #(
     void'($urandom(SEED));
     step();
     t_reset();
+    t_a1_clamp();
     t_edges_max();
     t_edges_half();
     t_commit_random();
@@ -2182,6 +2611,9 @@ module mon_bench #(
     t_prop_reject_rollback();
     t_prop_meets();
     t_tail_rollback();
+    t_prop_reject_words();
+    t_rmax_meets();
+    t_rmax_restart_load();
     t_soak();
     t_checker();
     finished = 1;

@@ -2,7 +2,7 @@
 module tb_mon;
 
   localparam longint MAX_CYCLES = 400000;
-  localparam int TESTS_PER_BENCH = 22;
+  localparam int TESTS_PER_BENCH = 26;
 
   logic clk = 1'b0;
   bit running = 1'b1;
