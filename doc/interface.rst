@@ -590,9 +590,10 @@ Rollback
 
 A rollback can be requested by CMD.ROLLBACK, by the MSE cause, by a rejected
 adaptation proposal (see "Proposals") and by tail-state saturation past the
-programmed count (see "Tail sections"). It is armed only when STATUS.SNAP_VALID is set. Without a
-valid snapshot, CMD.ROLLBACK gets PSLVERR, the MSE cause is ignored, a rejected
-proposal only returns P to A, and tail saturation only clears its section.
+programmed count (see "Tail sections"). It is armed only when STATUS.SNAP_VALID
+is set. Without a valid snapshot, CMD.ROLLBACK gets PSLVERR, the MSE cause is
+ignored, a rejected proposal only keeps A's poles, and tail saturation only
+clears its section.
 
 An armed rollback lands at the first boundary whose last window cycle is at
 least one cycle after the request (priority 2). A request by the MSE cause is
