@@ -4,8 +4,6 @@ Known issues
 Features not built yet
 ----------------------
 
-* Echo canceller. Builds with EC_ENABLE = 1 stop at elaboration, the EC
-  coefficient window answers PSLVERR and CNT_SAT_EC never counts.
 * Timing recovery. Builds with TR_ENABLE = 1 stop at elaboration, so slips, the
   one-sided cubic rule and CNT_SLIP are not exercised. TR_CFG is plain storage.
 * IIR tail sections. The tail sum of the loop add is tied to zero. Tail gains,
@@ -41,8 +39,12 @@ Verification gaps
 * Register values without a fixed event cycle (status, counters, causes, MSE,
   SNR) are compared within the 8 cycles the specification allows, not cycle by
   cycle.
-* ADAPT_CFG, EC_CFG and TR_CFG have no published field layout yet, so only their
-  reset value and a write of zero are checked.
+* ADAPT_CFG and TR_CFG have no published field layout yet, so only their reset
+  value and a write of zero are checked.
+* The echo canceller is checked by its unit test only. The EC_ENABLE = 1 build
+  passes lint and elaboration, but the top-level testbench and the reference
+  model cover EC_ENABLE = 0 builds, so the EC window through pk_regs, the
+  transmit grid at the top and CNT_SAT_EC are not run at the top level.
 * The top-level case of a bank degraded inside the snapshot window (design
   review R5) is covered only by the monitor's unit test.
 * CI runs longer than the ten minutes it aims at, mostly in the two Verilator
@@ -50,6 +52,13 @@ Verification gaps
 
 Design notes for review
 -----------------------
+
+* The echo coefficients are S16F15 and move by at least one LSB per update.
+  With 96 taps per phase a sign-error update moves the estimate of the current
+  sample by up to 96 * 7 LSB, so the residual echo settles at about 0.025 rms
+  of full scale in the unit test (25.8 dB below an echo of 0.48 rms). More
+  fraction bits in the store, with the datapath using the upper 16, would
+  lower that floor at the cost of 192 flops per extra bit.
 
 * The lock port is the lock register ANDed with the restart and watchdog
   state, and dec_strobe is its register ANDed with the inverted restart, so

@@ -78,6 +78,15 @@ Unit tests
      - pk_lc, pk_ec_bypass, pk_tr_bypass
      - AGC gears, freeze, gain writes, BLW timing rule, saturation, cursor
        emission rule, restarts
+   * - test_ec
+     - pk_ec, pk_ec_store
+     - every residual and every stored coefficient against an integer model
+       of the specification, convergence on an echo through a short FIR with
+       far-end double talk, window writes and reads at every offset from a
+       transmit boundary and landing with the update of their own tap, freeze,
+       gear changes, missing samples and symbols, saturation of residuals and
+       of single rows, restart and rst_n in traffic with an access in the
+       first cycle after each
    * - test_mon
      - pk_mon
      - commits on every edge of the region, captures, snapshots, rollbacks by

@@ -79,6 +79,7 @@ module tb_ec;
   longint n_updates = 0;
   real erle_db = 0.0;
   real echo_rms_final = 0.0;
+  real echo_rms = 0.0;
 
   function automatic void fail(string text);
     n_fail++;
@@ -645,6 +646,7 @@ module tb_ec;
     if (measure_na > 0 && measure_nb > 0) begin
       erle_db = 10.0 * $log10((measure_a / measure_na) / (measure_b / measure_nb));
       echo_rms_final = $sqrt(measure_b / measure_nb);
+      echo_rms = $sqrt(measure_a / measure_na);
     end
     if (erle_db < ERLE_MIN_DB)
       fail($sformatf("echo reduced by %.1f dB, below %.1f dB", erle_db, ERLE_MIN_DB));
@@ -799,8 +801,8 @@ module tb_ec;
         n_updates, n_same_edge, n_sat, n_cut_sat);
     $display("missing samples %0d, missing symbols %0d, restarts %0d, resets %0d", n_missing_smp,
              n_missing_sym, n_restarts, n_resets);
-    $display("echo reduced by %.1f dB after %0d samples, residual echo %.4f rms", erle_db,
-             CONV_SAMPLES, echo_rms_final);
+    $display("echo of %.3f rms reduced by %.1f dB after %0d samples, residual echo %.4f rms",
+             echo_rms, erle_db, CONV_SAMPLES, echo_rms_final);
     if (u_dut.u_chk.chk_errors != 0) begin
       n_fail += u_dut.u_chk.chk_errors;
       $display("checker errors %0d", u_dut.u_chk.chk_errors);
