@@ -1,7 +1,7 @@
 # Unit test of the echo canceller against its integer model.
 
 EC_BUILD := $(BUILD)/ec
-EC_SEED := 5
+EC_SEED ?= 5
 EC_SRC := rtl/pk_ec_store.v rtl/pk_ec.v dv/chk/pk_ec_chk.sv dv/unit/ec/tb_ec.sv
 
 TEST_TARGETS += test_ec
@@ -17,7 +17,7 @@ $(EC_BUILD)/Vtb_ec: $(EC_SRC) rtl/include/pk_defs.vh rtl/include/pk_regmap.vh dv
 
 test_ec: $(EC_BUILD)/Vtb_ec
 	@set -euo pipefail; \
-	timeout 300 $(EC_BUILD)/Vtb_ec +verilator+rand+reset+2 +verilator+seed+$(EC_SEED) \
+	timeout 300 $(EC_BUILD)/Vtb_ec +verilator+rand+reset+2 +verilator+seed+$(EC_SEED) +SEED=$(EC_SEED) \
 	  +verilator+error+limit+1000 > $(EC_BUILD)/test_ec.log 2>&1 || status=$$?; \
 	tail -n 25 $(EC_BUILD)/test_ec.log; \
 	grep -Eq '^[0-9]+ passed, 0 failed$$' $(EC_BUILD)/test_ec.log \

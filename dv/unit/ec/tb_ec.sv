@@ -596,7 +596,9 @@ module tb_ec;
   initial scenario();
 
   task automatic scenario();
-    void'($urandom(SEED));
+    int seed = SEED;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
     restart_cmd = 1'b1;
     reset_cmd = 1'b1;
     cfg_cmd = '0;
