@@ -738,9 +738,9 @@ update whose edge ends a restart cycle is dropped, so restart can cut the
 update of a sample short, and the taps updated before it keep their update.
 The count in CNT_SAT_EC of such a sample is made at the edge that ends the
 cycle after the first restart cycle, from its residual and the taps updated
-before restart. A sample
-or transmit symbol whose strobe is in the last cycle before restart is
-ignored, because it would reach the canceller in the first restart cycle.
+before restart. A sample or transmit symbol whose strobe is in the last cycle
+before restart is ignored, because it would reach the canceller in the first
+restart cycle.
 
 The coefficients and EC_CFG are kept through restart, like the rest of the
 configuration. Reset clears every coefficient to zero.
