@@ -41,10 +41,10 @@ Verification gaps
   cycle.
 * ADAPT_CFG and TR_CFG have no published field layout yet, so only their reset
   value and a write of zero are checked.
-* The echo canceller is checked by its unit test only. The EC_ENABLE = 1 build
-  passes lint and elaboration, but the top-level testbench and the reference
-  model cover EC_ENABLE = 0 builds, so the EC window through pk_regs, the
-  transmit grid at the top and CNT_SAT_EC are not run at the top level.
+* The echo canceller is checked bit for bit by its unit test only. The
+  top-level testbench and the reference model cover EC_ENABLE = 0 builds, so
+  in the EC_ENABLE = 1 build only a short test of the window, EC_CFG and
+  CNT_SAT_EC through the APB slave runs, with no decisions compared.
 * The top-level case of a bank degraded inside the snapshot window (design
   review R5) is covered only by the monitor's unit test.
 * CI runs longer than the ten minutes it aims at, mostly in the two Verilator

@@ -86,7 +86,9 @@ Unit tests
        transmit boundary and landing with the update of their own tap, freeze,
        gear changes, missing samples and symbols, saturation of residuals and
        of single rows, restart and rst_n in traffic with an access in the
-       first cycle after each
+       first cycle after each; then, in an EC_ENABLE = 1 top, the window and
+       EC_CFG through the APB slave (bounds, sign extension, PSLVERR while a
+       write is pending, CNT_SAT_EC)
    * - test_mon
      - pk_mon
      - commits on every edge of the region, captures, snapshots, rollbacks by

@@ -49,7 +49,9 @@ module pk_regs_chk (
     event_bits,
     cause_bits,
     mask_bits,
-    cnt_value
+    cnt_value,
+    ec_built,
+    ec_wr_busy
 );
 
   `include "pk_defs.vh"
@@ -112,6 +114,8 @@ module pk_regs_chk (
   input logic [PK_ALM_W-1:0] cause_bits;
   input logic [PK_ALM_W-1:0] mask_bits;
   input logic [PK_CNT_NUM*PK_CNT_W-1:0] cnt_value;
+  input logic ec_built;
+  input logic ec_wr_busy;
 
   // ACCESS CLASSES
   logic access;
@@ -248,8 +252,13 @@ module pk_regs_chk (
   else $error("write to a read-only register accepted");
 
   a_err_ec_window :
-  assert property (@(posedge clk) disable iff (!rst_n) access && at_ec |-> pslverr)
+  assert property (@(posedge clk) disable iff (!rst_n) access && at_ec && !ec_built |-> pslverr)
   else $error("access to the unbuilt echo window accepted");
+
+  a_err_ec_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   access && at_ec && ec_built |-> pslverr == (pwrite && ((pstrb != 4'hF) || ec_wr_busy)))
+  else $error("echo window access answered against its pending write");
 
   a_err_shadow_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -437,5 +446,7 @@ bind pk_regs pk_regs_chk u_pk_regs_chk (
     .event_bits         (regs_event_q),
     .cause_bits         (regs_alarm_cause_q),
     .mask_bits          (regs_alarm_mask_q),
-    .cnt_value          (regs_cnt_value)
+    .cnt_value          (regs_cnt_value),
+    .ec_built           (EC_ENABLE != 0),
+    .ec_wr_busy         (ec_wr_busy)
 );

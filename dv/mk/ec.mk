@@ -1,8 +1,11 @@
-# Unit test of the echo canceller against its integer model.
+# Unit test of the echo canceller against its integer model, and its window through the APB slave.
 
 EC_BUILD := $(BUILD)/ec
 EC_SEED ?= 5
 EC_SRC := rtl/pk_ec_store.v rtl/pk_ec.v dv/chk/pk_ec_chk.sv dv/unit/ec/tb_ec.sv
+EC_TOP_SRC := dv/chk/pk_regs_chk.sv dv/chk/pk_ec_chk.sv dv/unit/ec/tb_ec_top.sv
+EC_VFLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
+  --x-assign unique --x-initial unique -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC $(INC) --timescale 1ns/1ps
 
 TEST_TARGETS += test_ec
 
@@ -10,16 +13,26 @@ TEST_TARGETS += test_ec
 
 $(EC_BUILD)/Vtb_ec: $(EC_SRC) rtl/include/pk_defs.vh rtl/include/pk_regmap.vh dv/mk/ec.mk
 	@mkdir -p $(EC_BUILD)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
-	  --x-assign unique --x-initial unique -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC $(INC) \
-	  --timescale 1ns/1ps --top-module tb_ec --Mdir $(EC_BUILD)/obj -o ../Vtb_ec $(EC_SRC) \
+	$(VERILATOR) $(EC_VFLAGS) --top-module tb_ec --Mdir $(EC_BUILD)/obj -o ../Vtb_ec $(EC_SRC) \
 	  > $(EC_BUILD)/build.log 2>&1 || { tail -40 $(EC_BUILD)/build.log; exit 1; }
 
-test_ec: $(EC_BUILD)/Vtb_ec
+$(EC_BUILD)/Vtb_ec_top: $(EC_TOP_SRC) $(wildcard rtl/*.v rtl/include/*.vh) $(RTL_F) dv/mk/ec.mk
+	@mkdir -p $(EC_BUILD)
+	$(VERILATOR) $(EC_VFLAGS) --top-module tb_ec_top --Mdir $(EC_BUILD)/obj_top -o ../Vtb_ec_top \
+	  -f $(RTL_F) $(EC_TOP_SRC) > $(EC_BUILD)/build_top.log 2>&1 \
+	  || { tail -40 $(EC_BUILD)/build_top.log; exit 1; }
+
+test_ec: $(EC_BUILD)/Vtb_ec $(EC_BUILD)/Vtb_ec_top
 	@set -euo pipefail; \
 	timeout 300 $(EC_BUILD)/Vtb_ec +verilator+rand+reset+2 +verilator+seed+$(EC_SEED) +SEED=$(EC_SEED) \
 	  +verilator+error+limit+1000 > $(EC_BUILD)/test_ec.log 2>&1 || status=$$?; \
 	tail -n 25 $(EC_BUILD)/test_ec.log; \
 	grep -Eq '^[0-9]+ passed, 0 failed$$' $(EC_BUILD)/test_ec.log \
 	  || { echo "test_ec: FAILED"; exit 1; }; \
-	[ "$${status:-0}" -eq 0 ] || { echo "test_ec: exit status $$status"; exit 1; }
+	[ "$${status:-0}" -eq 0 ] || { echo "test_ec: exit status $$status"; exit 1; }; \
+	timeout 60 $(EC_BUILD)/Vtb_ec_top +verilator+rand+reset+2 +verilator+seed+$(EC_SEED) \
+	  > $(EC_BUILD)/test_ec_top.log 2>&1 || status=$$?; \
+	tail -n 5 $(EC_BUILD)/test_ec_top.log; \
+	grep -Eq '^[0-9]+ passed, 0 failed$$' $(EC_BUILD)/test_ec_top.log \
+	  || { echo "test_ec: window through the APB slave FAILED"; exit 1; }; \
+	[ "$${status:-0}" -eq 0 ] || { echo "test_ec: window test exit status $$status"; exit 1; }
