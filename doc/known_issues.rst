@@ -4,8 +4,6 @@ Known issues
 Features not built yet
 ----------------------
 
-* Echo canceller. Builds with EC_ENABLE = 1 stop at elaboration, the EC
-  coefficient window answers PSLVERR and CNT_SAT_EC never counts.
 * Timing recovery. Builds with TR_ENABLE = 1 stop at elaboration, so slips, the
   one-sided cubic rule and CNT_SLIP are not exercised. TR_CFG is plain storage.
 * IIR tail sections. The sections run inside pk_dfe and CNT_SAT_TAIL counts,
@@ -52,6 +50,13 @@ Verification gaps
   cycle.
 * ADAPT_CFG and EC_CFG have no published field layout yet, so only their
   reset value and a write of zero are checked.
+
+* ADAPT_CFG and TR_CFG have no published field layout yet, so only their reset
+  value and a write of zero are checked.
+* The echo canceller is checked bit for bit by its unit test only. The
+  top-level testbench and the reference model cover EC_ENABLE = 0 builds, so
+  in the EC_ENABLE = 1 build only a short test of the window, EC_CFG and
+  CNT_SAT_EC through the APB slave runs, with no decisions compared.
 * The top-level case of a bank degraded inside the snapshot window (design
   review R5) is covered only by the monitor's unit test.
 * CI runs longer than the ten minutes it aims at, mostly in the two Verilator
@@ -69,6 +74,13 @@ Design notes for review
 * Port declarations of pk_mon, pk_regs, pk_seq, the strobe supervisor and the
   top are ANSI with named widths, and include the constants at file scope.
   The other units still use the older style.
+
+* The echo coefficients are S16F15 and move by at least one LSB per update.
+  With 96 taps per phase a sign-error update moves the estimate of the current
+  sample by up to 96 * 7 LSB, so the residual echo settles at about 0.025 rms
+  of full scale in the unit test (25.8 dB below an echo of 0.48 rms). More
+  fraction bits in the store, with the datapath using the upper 16, would
+  lower that floor at the cost of 192 flops per extra bit.
 
 * The lock port is the lock register ANDed with the restart and watchdog
   state, so that it falls in the first restart cycle. The specification calls

@@ -118,6 +118,18 @@ Unit tests
        root and splitting again, restarts and a reset in mid-update, in the
        builds TR_ENABLE/BIQUAD_ENABLE 0/1, 0/0 and 1/1 against a per-symbol
        model in the testbench
+
+   * - test_ec
+     - pk_ec, pk_ec_store
+     - every residual and every stored coefficient against an integer model
+       of the specification, convergence on an echo through a short FIR with
+       far-end double talk, window writes and reads at every offset from a
+       transmit boundary and landing with the update of their own tap, freeze,
+       gear changes, missing samples and symbols, saturation of residuals and
+       of single rows, restart and rst_n in traffic with an access in the
+       first cycle after each; then, in an EC_ENABLE = 1 top, the window and
+       EC_CFG through the APB slave (bounds, sign extension, PSLVERR while a
+       write is pending, CNT_SAT_EC)
    * - test_mon
      - pk_mon
      - commits on every edge of the region, captures, snapshots, rollbacks by
