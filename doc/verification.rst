@@ -79,6 +79,10 @@ with the model standing in for the design (``PK_MODEL_ONLY``), so tests and
 model can be run before the RTL of a unit exists. That run checks the tests'
 own conditions (lock, slips, misadjustment, drift), never the design.
 
+The echo and timing tests take their link settings (canceller gears, echo
+level, loop shifts, noise) from ``dv/tests/cases/link.txt``, and a plusarg of
+the same name in capitals (``+TR_KP=10``) overrides a setting for one run.
+
 Unit tests
 ----------
 

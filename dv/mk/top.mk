@@ -8,8 +8,9 @@ TOP_TB := dv/model/pk_ref_pkg.sv dv/tb/pk_apb_bfm.sv dv/tb/pk_tx_bfm.sv dv/tb/pk
 	dv/tb/pk_tb_top.sv
 TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/model/*.svh) dv/tb/pk_tb_lib.svh $(wildcard dv/tests/*.sv) \
 	dv/mk/top.mk
-TOP_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -j 2 \
-	--output-split 20000 --output-split-cfuncs 2000 \
+TOP_JOBS ?= 2
+TOP_VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	-j $(TOP_JOBS) \
 	+incdir+rtl/include +incdir+dv/tb +incdir+dv/tests +incdir+dv/model \
 	--x-assign unique --x-initial unique --top-module pk_tb_top
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7 +verilator+error+limit+1000

@@ -8,12 +8,34 @@ localparam bit [31:0] CTRL_RUN = (32'd1 << CTRL_AGC_FREEZE) | (32'd1 << CTRL_BLW
     (32'd1 << CTRL_SNAP_EN);
 localparam bit [31:0] CTRL_HOLD = CTRL_RUN | (32'd1 << CTRL_RESTART);
 
+// Link settings of the echo and timing tests, name and value a line, from cases/link.txt
+real link_settings[string];
+
+task automatic read_link_settings();
+  int fd;
+  string name;
+  real value;
+  fd = $fopen($sformatf("%s/link.txt", cases_dir), "r");
+  if (fd == 0) return;
+  while ($fscanf(fd, "%s %f", name, value) == 2) link_settings[name] = value;
+  $fclose(fd);
+endtask
+
+// A plusarg of the same name in capitals overrides the file
+function automatic real setting(input string name, input real fallback);
+  real v = fallback;
+  if (link_settings.exists(name)) v = link_settings[name];
+  void'($value$plusargs($sformatf("%s=%%f", name.toupper()), v));
+  return v;
+endfunction
+
 task automatic read_plusargs();
   void'($value$plusargs("SEED=%d", seed));
   void'($value$plusargs("LEN=%d", len_scale));
   void'($value$plusargs("CASES=%s", cases_dir));
   if (len_scale < 1) len_scale = 1;
   void'($urandom(seed));
+  read_link_settings();
 endtask
 
 // TIME

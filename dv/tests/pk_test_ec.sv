@@ -19,12 +19,16 @@ endtask
 
 // Canceller gear for acquisition from zero coefficients
 task automatic ec_setup_acquire();
-  wr(R_EC_CFG, ec_cfg_word(1, 0, 8, 11, 13, 2, 4));
+  wr(R_EC_CFG, ec_cfg_word(1, 0, int'(setting("ec_sh0", 10)), int'(setting("ec_sh1", 12)),
+                           int'(setting("ec_sh2", 14)), int'(setting("ec_len0", 1)),
+                           int'(setting("ec_len1", 3))));
 endtask
 
 // Tracking gear, with the count kept so the schedule goes on
 task automatic ec_setup_track();
-  qwr(R_EC_CFG, ec_cfg_word(1, 0, 13, 13, 13, 2, 4));
+  int sh = int'(setting("ec_sh_track", 14));
+  qwr(R_EC_CFG, ec_cfg_word(1, 0, sh, sh, sh, int'(setting("ec_len0", 1)),
+                            int'(setting("ec_len1", 3))));
 endtask
 
 // Next transmit strobe at or after cycle c, from the 32-cycle period seen at the port
@@ -80,7 +84,7 @@ endtask
 task automatic ec_link(input int channel, input real sigma, input int train_len);
   ec_check_build();
   src_init(channel, sigma);
-  u_src.set_echo_level(EchoDb);
+  u_src.set_echo_level(setting("ec_echo_db", EchoDb));
   u_tx.start(TxPhase, seed);
   reset_dut();
   configure_link(8);
@@ -111,7 +115,7 @@ task automatic test_ec_converge();
   qwr(R_EC_CFG, ec_cfg_word(1, 1, 13, 13, 13, 2, 4));
   wait_decisions(40);
   ec_read_all();
-  qwr(R_EC_CFG, ec_cfg_word(1, 0, 13, 13, 13, 2, 4));
+  qwr(R_EC_CFG, ec_cfg_word(1, 0, 14, 14, 14, 1, 3));
   wait_decisions(40);
   qwr(R_EC_CFG, ec_cfg_word(0, 0, 13, 13, 13, 2, 4));
   wait_decisions(10);
@@ -151,7 +155,7 @@ task automatic test_ec_window();
       bit [31:0] x;
       u_apb.xfer(1, 12'(R_EC_COEF + 4 * (w * 48 + off)), 32'($urandom), 4'hF, 0, e, x);
     end
-    for (int r = 0; r < 6; r++) rd(12'(R_EC_COEF + 4 * (r * 48 + off)), d);
+    for (int r = 0; r < 6; r++) rd(12'(R_EC_COEF + 4 * ((r * 37 + off) % 192)), d);
   end
 
   // window edges and the words beyond it

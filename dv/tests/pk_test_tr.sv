@@ -28,15 +28,15 @@ endtask
 task automatic tr_link(input int channel, input real sigma, input real phase, input real ppm,
                        input int cursor, input int mu0 = 0);
   tr_check_build();
-  void'($value$plusargs("TR_KP=%d", tr_kp));
-  void'($value$plusargs("TR_KI=%d", tr_ki));
-  void'($value$plusargs("TR_PHASE=%f", phase));
-  void'($value$plusargs("TR_PPM=%f", ppm));
-  void'($value$plusargs("TR_MU0=%d", mu0));
-  void'($value$plusargs("TR_EN=%d", tr_en));
-  void'($value$plusargs("TR_SIGMA=%f", sigma));
-  void'($value$plusargs("TR_CHANNEL=%d", channel));
-  void'($value$plusargs("TR_MSE_SHIFT=%d", tr_mse_shift));
+  tr_kp = int'(setting("tr_kp", tr_kp));
+  tr_ki = int'(setting("tr_ki", tr_ki));
+  tr_en = int'(setting("tr_en", tr_en));
+  tr_mse_shift = int'(setting("tr_mse_shift", tr_mse_shift));
+  phase = setting("tr_phase", phase);
+  ppm = setting("tr_ppm", ppm);
+  mu0 = int'(setting("tr_mu0", mu0));
+  sigma = setting("tr_sigma", sigma);
+  channel = int'(setting("tr_channel", channel));
   src_init(channel, sigma);
   u_src.set_timing(phase, ppm);
   if (EC != 0) u_src.set_echo_level(6.0);
