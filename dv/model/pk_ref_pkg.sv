@@ -254,15 +254,14 @@ package pk_ref_pkg;
     return (64'sd1 <<< 44) / rmax;
   endfunction
 
-  // Projects the poles of a bank under rmax, then zeroes them when the set still fails
-  function automatic void project_bank(ref bank_t b, input int rmax, input bit biquad);
+  // Projects the poles of a set that failed and returns the retest
+  function automatic bit project_poles(ref bank_t b, input int rmax, input bit biquad);
     longint r = rmax;
     longint r2 = r * r;
     longint inv = inv_of(rmax);
     longint p;
     longint a1;
     longint a2;
-    if (region_ok(b[W_P1], b[W_P2], b[W_A1], b[W_A2], rmax, biquad)) return;
     for (int i = W_P1; i <= W_P2; i++) begin
       p = b[i];
       if (labs(p) > r) b[i] = int'((p < 0) ? -r : r);
@@ -281,7 +280,13 @@ package pk_ref_pkg;
       b[W_A1] = int'(a1);
       b[W_A2] = int'(a2);
     end
-    if (!region_ok(b[W_P1], b[W_P2], b[W_A1], b[W_A2], rmax, biquad)) begin
+    return region_ok(b[W_P1], b[W_P2], b[W_A1], b[W_A2], rmax, biquad);
+  endfunction
+
+  // Projects the poles of a bank under rmax, then zeroes them when the set still fails
+  function automatic void project_bank(ref bank_t b, input int rmax, input bit biquad);
+    if (region_ok(b[W_P1], b[W_P2], b[W_A1], b[W_A2], rmax, biquad)) return;
+    if (!project_poles(b, rmax, biquad)) begin
       b[W_P1] = 0;
       b[W_P2] = 0;
       b[W_A1] = 0;
@@ -299,6 +304,14 @@ package pk_ref_pkg;
     bank_t bank;
     bit [31:0] ffe_mask;
     bit [15:0] dfe_mask;
+    bit [31:0] tail_cfg;
+    longint tail_sum;  // T_k
+    longint ts[3];  // tail states s[k]
+    longint h[4];  // gradient factors h_1, h_2, h_a1, h_a2
+    bit adapt_sat;
+    bit upd_any;
+    bit [BANK_WORDS-1:0] upd_mask;
+    longint delta[BANK_WORDS];  // step of each updated word, in E units for the poles
   endclass
 
   class pk_ref_model;
@@ -403,10 +416,13 @@ package pk_ref_pkg;
     // STATISTICS
     longint n_dec;
 
+`include "pk_ref_adapt.svh"
+
     function new(int biquad);
       biquad_enable = biquad;
       verbose = 0;
       cyc = 0;
+      adapt_init_stats();
       init_cfg();
       for (int i = 0; i < HIST; i++) hist_cyc[i] = -1;
       do_reset();
@@ -445,8 +461,7 @@ package pk_ref_pkg;
       add_cfg(R_BUDGET_SYNC, 32'h4000, 32'hFF_FFFF);
       add_cfg(R_BUDGET_TRAIN, 32'h40000, 32'hFF_FFFF);
       add_cfg(R_BUDGET_DATA, 32'h10000, 32'hFF_FFFF);
-      // Field layout given with the unit, so only zero is written by the tests
-      add_cfg(R_ADAPT_CFG, 0, 32'hFFFF_FFFF);
+      add_cfg(R_ADAPT_CFG, 0, 32'h00FF_FF3F);
       add_cfg(R_GEAR_FFE, 0, 32'hF_FFFF);
       add_cfg(R_GEAR_DFE, 0, 32'hF_FFFF);
       add_cfg(R_GEAR_GAIN, 0, 32'hF_FFFF);
@@ -548,6 +563,7 @@ package pk_ref_pkg;
       rmax_cur = RMAX_HI;
       ffe_mask_dp = cfg[R_FFE_MASK];
       dfe_mask_dp = cfg[R_DFE_MASK][15:0];
+      tail_cfg_dp = cfg[R_TAIL_CFG];
       agc_a = 64'h100 << 8;
       agc_in_use = 64'h100;
       good_mse = MSE_START;
@@ -587,6 +603,7 @@ package pk_ref_pkg;
       rb_armed = 0;
       rb_req = 0;
       rb_req_stage = 0;
+      adapt_clear();
     endfunction
 
     function void restart_release();
@@ -916,6 +933,7 @@ package pk_ref_pkg;
       for (int j = 2; j <= 16; j++) begin
         if (s.dfe_mask[j-1]) qs += 2 * longint'(s.bank[W_DFE+j-1] >>> 6) * dget(s.k - j);
       end
+      qs += s.tail_sum;
       q = sat(qs, 24);
       if (q != qs) sat_dfe = 1;
       b1t = s.dfe_mask[0] ? 2 * longint'(s.bank[W_DFE] >>> 6) * dget(s.k - 1) : 0;
@@ -957,6 +975,7 @@ package pk_ref_pkg;
       soft_v = sat(rnd(z, 8), 12);
       err = sat(rnd(e, 8), 12);
       d_ring[s.k%32] = dlev;
+      adapt_symbol(s, err, st);
 
       o.dec_strobe = 1;
       o.dec_symbol = 3'(dsym);
@@ -1079,6 +1098,7 @@ package pk_ref_pkg;
       if (commit_ok) begin
         bank_a = bank_s;
         bank_p = bank_s;
+        commit_landed = 1;
       end
     endfunction
 
@@ -1117,6 +1137,7 @@ package pk_ref_pkg;
     function void apply_rmax();
       bit bq = biquad_enable != 0;
       rmax_fin = 1;
+      rmax_landed = 1;
       rmax_cur = rmax_new;
       project_bank(bank_a, rmax_cur, bq);
       project_bank(bank_p, rmax_cur, bq);
@@ -1143,6 +1164,7 @@ package pk_ref_pkg;
       relock_cnt = 0;
       rb_count++;
       if (lim != 0 && rb_count >= lim) cause_set[AL_ROLLBACK_LIMIT] = 1;
+      adapt_rollback();
     endfunction
 
     function void boundary(pk_ref_sym s);
@@ -1152,9 +1174,13 @@ package pk_ref_pkg;
       s.bank = bank_a;
       s.ffe_mask = ffe_mask_dp;
       s.dfe_mask = dfe_mask_dp;
+      s.tail_cfg = tail_cfg_dp;
       s.windowed = 1;
       ffe_mask_dp = cfg[R_FFE_MASK];
       dfe_mask_dp = cfg[R_DFE_MASK][15:0];
+      tail_cfg_dp = cfg[R_TAIL_CFG];
+      tail_symbol(s);
+      bound_begin(s.k);
       if (rmax_pend && !rmax_fin && cyc >= rmax_t + RMAX_WORK) apply_rmax();
       if (rb_armed && cyc >= rb_t + 1) begin
         land_rollback();
@@ -1162,6 +1188,7 @@ package pk_ref_pkg;
       end
       if (commit_pend && !commit_fin && cyc >= commit_t + 8 && !rb_landed) resolve_commit();
       if (capture_pend && !capture_fin && cyc >= capture_t + 1) resolve_capture();
+      resolve_proposal();
       if (snap_running()) begin
         int need = int'(cfg[R_SNAP_COUNT][15:0]);
         if (need < (4 << m)) need = 4 << m;
@@ -1176,6 +1203,7 @@ package pk_ref_pkg;
           snap_cnt = 0;
         end
       end
+      bound_end();
       if (verbose > 0 && (rb_landed || ev_set[3:0] != 0 || commit_pend || capture_pend))
         $display("[model] cyc %0d boundary of k %0d events %b", cyc, s.k, ev_set);
     endfunction
@@ -1273,10 +1301,12 @@ package pk_ref_pkg;
         if (restart_now || auto_rst_next) begin
           ffe_mask_dp = cfg[R_FFE_MASK];
           dfe_mask_dp = cfg[R_DFE_MASK][15:0];
+          tail_cfg_dp = cfg[R_TAIL_CFG];
         end
       end else if (restart_now) begin
         ffe_mask_dp = cfg[R_FFE_MASK];
         dfe_mask_dp = cfg[R_DFE_MASK][15:0];
+        tail_cfg_dp = cfg[R_TAIL_CFG];
         restart_release();
       end
       restart_q = restart_next;

@@ -280,6 +280,16 @@ task automatic run_test(input string name);
     "bank_rollback_mse": test_bank_rollback_mse();
     "bank_relock": test_bank_relock();
     "bank_rmax": test_bank_rmax();
+    "adapt_startup": test_adapt_startup();
+    "tails_fixed": test_tails_fixed();
+    "adapt_recovery": test_adapt_recovery();
+    "adapt_project": test_adapt_project();
+    "adapt_biquad_merge": test_adapt_biquad_merge();
+    "adapt_impulse_handover": test_adapt_impulse_handover();
+    "adapt_commit_rollback": test_adapt_commit_rollback();
+    "tail_sat_limit": test_tail_sat_limit();
+    "adapt_freeze": test_adapt_freeze();
+    "adapt_gears": test_adapt_gears();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -40,6 +40,7 @@ module pk_tb_top;
   wire         lock;
   wire         alarm;
 
+`ifndef PK_MODEL_ONLY
   pk_dfe_top #(
       .EC_ENABLE(0),
       .TR_ENABLE(0),
@@ -68,6 +69,7 @@ module pk_tb_top;
       .lock(lock),
       .alarm(alarm)
   );
+`endif
 
   // SAMPLE SOURCE
   wire        src_strobe;
@@ -175,6 +177,73 @@ module pk_tb_top;
     return (k_cursor <= 1) ? 0 : k_cursor / 2;
   endfunction
 
+  function automatic pk_in_t model_inputs(input bit reset_now, input bit access);
+    pk_in_t in = '0;
+    in.in_reset = reset_now;
+    in.adc_strobe = adc_strobe;
+    in.adc_sample = adc_sample;
+    in.tx_strobe = tx_strobe;
+    in.tx_symbol = tx_symbol;
+    in.apb_access = access && !reset_now;
+    in.apb_write = pwrite;
+    in.apb_addr = paddr;
+    in.apb_wdata = pwdata;
+    in.apb_strb = pstrb;
+    return in;
+  endfunction
+
+`ifdef PK_MODEL_ONLY
+  // MODEL IN PLACE OF THE DESIGN
+  // The model drives the ports just after each rising edge, so every test can run against the
+  // model alone. The comparisons then only check the latency and the tests' own expectations.
+  pk_out_t mo;
+  bit [2:0] mo_rst_hist = 3'b000;
+  logic [31:0] mo_prdata = 0;
+  logic mo_pready = 0;
+  logic mo_pslverr = 0;
+  logic mo_dec_strobe = 0;
+  logic [2:0] mo_dec_symbol = 0;
+  logic [11:0] mo_dec_soft = 0;
+  logic [11:0] mo_dec_error = 0;
+  logic mo_lock = 0;
+  logic mo_alarm = 0;
+
+  assign prdata = mo_prdata;
+  assign pready = mo_pready;
+  assign pslverr = mo_pslverr;
+  assign dec_strobe = mo_dec_strobe;
+  assign dec_symbol = mo_dec_symbol;
+  assign dec_soft = mo_dec_soft;
+  assign dec_error = mo_dec_error;
+  assign lock = mo_lock;
+  assign alarm = mo_alarm;
+
+  always @(posedge clk) begin
+    bit reset_now;
+    bit access;
+    #0.2;
+    mo_rst_hist = {mo_rst_hist[1:0], rst_n};
+    reset_now = (mo_rst_hist != 3'b111);
+    access = psel && penable && !reset_now;
+    model.step(cyc, model_inputs(reset_now, access), mo);
+    mo_pready = !reset_now;
+    mo_pslverr = access && mo.apb_err;
+    mo_prdata = (access && !pwrite && !mo.apb_err) ? mo.apb_rdata : 32'd0;
+    mo_dec_strobe = mo.dec_strobe;
+    if (reset_now) begin
+      mo_dec_symbol = 0;
+      mo_dec_soft = 0;
+      mo_dec_error = 0;
+    end else if (mo.dec_strobe) begin
+      mo_dec_symbol = mo.dec_symbol;
+      mo_dec_soft = mo.dec_soft;
+      mo_dec_error = mo.dec_error;
+    end
+    mo_lock = mo.lock;
+    mo_alarm = mo.alarm;
+  end
+`endif
+
   always @(negedge clk) begin
     pk_in_t in;
     pk_out_t o;
@@ -188,18 +257,12 @@ module pk_tb_top;
     in_reset = (rst_hist != 3'b111);
     access = psel && penable && pready;
     if (!in_reset && psel && penable && !pready) fail("pready low outside reset");
-    in = '0;
-    in.in_reset = in_reset;
-    in.adc_strobe = adc_strobe;
-    in.adc_sample = adc_sample;
-    in.tx_strobe = tx_strobe;
-    in.tx_symbol = tx_symbol;
-    in.apb_access = access && !in_reset;
-    in.apb_write = pwrite;
-    in.apb_addr = paddr;
-    in.apb_wdata = pwdata;
-    in.apb_strb = pstrb;
+`ifdef PK_MODEL_ONLY
+    o = mo;
+`else
+    in = model_inputs(in_reset, access);
     model.step(cyc, in, o);
+`endif
 
     if (in_reset) begin
       if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== 32'd0)
@@ -323,6 +386,10 @@ module pk_tb_top;
   task automatic finish_test();
     repeat (LEN_WINDOW + 2) @(negedge clk);
     errors += u_apb.errors;
+    if (model.model_errors != 0) begin
+      fail($sformatf("model invariant broken %0d times, first: %s", model.model_errors,
+                     model.model_error_msg));
+    end
     if (n_dec_checked < min_decisions) begin
       fail($sformatf("only %0d decisions checked, %0d required", n_dec_checked, min_decisions));
     end
@@ -347,6 +414,7 @@ module pk_tb_top;
   `include "pk_test_reset.sv"
   `include "pk_test_strobe.sv"
   `include "pk_test_bank.sv"
+  `include "pk_test_adapt.sv"
 
   initial begin
     int verbose;

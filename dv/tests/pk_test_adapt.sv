@@ -1,0 +1,457 @@
+// TAIL SECTIONS, ADAPTATION AND PROPOSALS
+
+localparam bit [31:0] CTRL_ADAPT = (32'd1 << CTRL_ADAPT_EN) | (32'd1 << CTRL_SNAP_EN);
+localparam bit [5:0] AD_FFE = 6'h01;
+localparam bit [5:0] AD_DFE = 6'h02;
+localparam bit [5:0] AD_GAIN = 6'h04;
+localparam bit [5:0] AD_POLE = 6'h08;
+localparam bit [5:0] AD_BLIND = 6'h10;
+localparam bit [5:0] AD_TRACK = 6'h20;
+localparam bit [2:0] TAILS_ALL = 3'b111;
+
+// FIELD WORDS
+function automatic bit [31:0] tail_word(input int n1, input int n2, input int nb,
+                                        input bit [2:0] enables, input int sat_limit = 0);
+  return 32'(n1 - 1) | (32'(n2 - 1) << 4) | (32'(nb - 1) << 8) | (32'(enables) << 16) |
+      (32'(sat_limit) << 24);
+endfunction
+
+function automatic bit [31:0] adapt_word(input bit [5:0] flags, input int gain_start = 0,
+                                         input int pole_start = 0);
+  return 32'(flags) | (32'(gain_start) << 8) | (32'(pole_start) << 16);
+endfunction
+
+function automatic bit [31:0] gear_word(input int g0, input int g1, input int g2, input int g3);
+  return 32'(g0) | (32'(g1) << 5) | (32'(g2) << 10) | (32'(g3) << 15);
+endfunction
+
+function automatic bit [31:0] gear_len_word(input int l0, input int l1, input int l2);
+  return 32'(l0) | (32'(l1) << 10) | (32'(l2) << 20);
+endfunction
+
+function automatic bit [31:0] freeze_word(input int thr, input int hold);
+  return 32'(thr) | (32'(hold) << 16);
+endfunction
+
+function automatic int pole_word(input real r);
+  return int'(r * 4194304.0);
+endfunction
+
+// Register writes given on the command line, applied after a test's own configuration, so a
+// run can try other settings without a rebuild (+OVR0=0a8:00000fff and so on)
+task automatic apply_overrides();
+  string arg;
+  bit [31:0] a;
+  bit [31:0] v;
+  for (int i = 0; i < 8; i++) begin
+    if (!$value$plusargs($sformatf("OVR%0d=%%s", i), arg)) continue;
+    if ($sscanf(arg, "%h:%h", a, v) != 2) $fatal(1, "bad override %s", arg);
+    $display("[tb] override 0x%03h = 0x%08h", a, v);
+    wr(12'(a), v);
+  end
+endtask
+
+function automatic int plus_int(input string name, input int fallback);
+  int v;
+  if ($value$plusargs({name, "=%d"}, v)) return v;
+  return fallback;
+endfunction
+
+// BANK HELPERS
+// S takes A, then every word is read and compared with the model
+task automatic capture_read();
+  bit [31:0] st;
+  bit [31:0] d;
+  longint limit;
+  qwr(R_CMD, 32'd1 << CMD_CAPTURE);
+  limit = cyc + 400;
+  do begin
+    qrd(R_STATUS, st);
+  end while (st[ST_CAPTURE_PEND] && cyc < limit);
+  if (st[ST_CAPTURE_PEND]) fail("capture still pending");
+  for (int i = 0; i < BANK_WORDS; i++) rd(12'(R_SHADOW + 4 * i), d);
+  qrd(R_EVENT, d);
+  qwr(R_EVENT, 32'h3F);
+endtask
+
+// Cursor tap of one and the starting poles of the tail sections
+task automatic startup_bank(input int cursor);
+  for (int i = 0; i < BANK_WORDS; i++) bank_buf[i] = 0;
+  bank_buf[cursor] = 'h20_0000;
+  bank_buf[W_P1] = pole_word(0.95);
+  bank_buf[W_P2] = pole_word(0.80);
+  bank_buf[W_A1] = pole_word(-1.60);
+  bank_buf[W_A2] = pole_word(0.63);
+endtask
+
+task automatic gears_default();
+  wr(R_GEAR_FFE, gear_word(10, 11, 12, 13));
+  wr(R_GEAR_DFE, gear_word(31, 11, 12, 13));
+  wr(R_GEAR_GAIN, gear_word(15, 16, 17, 18));
+  wr(R_GEAR_POLE, gear_word(12, 13, 14, 15));
+  wr(R_GEAR_LEN, gear_len_word(8, 8, 16));
+endtask
+
+// Configuration and initial bank of a blind start, committed while restart holds
+task automatic adapt_configure(input int cursor, input bit [5:0] flags);
+  wr(R_CTRL, CTRL_ADAPT | (32'd1 << CTRL_RESTART));
+  wr(R_MSE_CFG, 4);
+  wr(R_AGC_LEN, 768);
+  wr(R_AGC_TARGET, 32'h1000);
+  wr(R_TRAIN_CFG, (32'd16 << 16) | 32'd1024);
+  wr(R_TAIL_CFG, tail_word(16, 16, 16, TAILS_ALL));
+  wr(R_ADAPT_CFG, adapt_word(flags, 2, 6));
+  gears_default();
+  wr(R_CURSOR, cursor);
+  apply_overrides();
+  startup_bank(cursor);
+  load_bank();
+endtask
+
+// Fixed bank of the coefficient case with its tails, adaptation off until the test starts it
+task automatic tails_link(input int channel, input real sigma, input bit [2:0] enables);
+  src_init(channel, sigma);
+  reset_dut();
+  configure_link(8);
+  wr(R_TAIL_CFG, tail_word(16, 16, 16, enables));
+endtask
+
+task automatic report_engine();
+  $display("[tb] engine: %0d proposals, %0d accepted, %0d projected, %0d rejected, %0d frozen, %0d tail clears, %0d rides, %0d discriminant sign changes",
+           model.n_prop, model.n_accept, model.n_project, model.n_reject, model.n_frozen,
+           model.n_tail_clear, model.rides, model.disc_sign_changes);
+endtask
+
+// START-UP
+// Blind two-level start from a single cursor tap through every state to lock, on a benign channel
+task automatic test_adapt_startup();
+  bit [31:0] d;
+  src_init(plus_int("CH", 4), 0.002);
+  reset_dut();
+  adapt_configure(plus_int("CURSOR", 8), AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK);
+  start_link(8000, plus_int("CTRL", CTRL_ADAPT));
+  expect_lock(plus_int("LOCK_WITHIN", 9000) * len_scale);
+  capture_read();
+  for (int i = 0; i < 10; i++) begin
+    wait_decisions(40);
+    read_status(d);
+  end
+  capture_read();
+  read_monitors();
+  report_engine();
+  if (model.n_accept == 0) fail("no proposal was accepted");
+  if (model.bank_a[W_G1] == 0 && model.bank_a[W_G2] == 0) fail("the tail gains never moved");
+  if (model.bank_a[W_P1] == pole_word(0.95) && model.bank_a[W_P2] == pole_word(0.80))
+    fail("the poles never moved");
+  min_decisions = 2000;
+endtask
+
+// FIXED TAILS
+// Banks of the float model with their tail gains and poles, sections switched at every offset
+// around a boundary
+task automatic test_tails_fixed();
+  int offsets[6] = '{-9, -8, -1, 0, 1, -20};
+  bit [31:0] d;
+  tails_link((BIQUAD != 0) ? 33 : 4, 0.002, TAILS_ALL);
+  start_link(600);
+  expect_lock(1500);
+  wait_decisions(100 * len_scale);
+  read_monitors();
+  for (int r = 0; r < 12; r++) begin
+    longint b = model.next_bound(cyc + 30);
+    bit [2:0] en = 3'($urandom);
+    u_apb.align_access(b + offsets[r%6]);
+    wr(R_TAIL_CFG, tail_word(1 + $urandom % 16, 1 + $urandom % 16, 1 + $urandom % 16, en));
+    wait_decisions(12);
+  end
+  qrd(R_TAIL_CFG, d);
+  wr(R_TAIL_CFG, tail_word(16, 16, 16, TAILS_ALL));
+  wait_decisions(200 * len_scale);
+  read_monitors();
+  min_decisions = 600;
+endtask
+
+// RECOVERY
+// The bank's first pole sits below the channel's tail, so tracking drives it up to rmax
+task automatic pole_drive_link(input bit reject_mode, input int rmax, input int p1_start);
+  bit [31:0] ctrl;
+  tails_link(4, 0.002, TAILS_ALL);
+  wr(R_SNAP_COUNT, 64);
+  wr(R_RMAX, 32'(rmax));
+  wait_cycles(100);
+  bank_buf = link_words;
+  bank_buf[W_P1] = p1_start;
+  if (bank_buf[W_P2] > rmax) bank_buf[W_P2] = rmax;
+  link_words = bank_buf;
+  load_bank();
+  wr(R_ADAPT_CFG, adapt_word(AD_POLE | AD_GAIN | AD_TRACK));
+  wr(R_GEAR_POLE, gear_word(4, 4, 4, 4));
+  wr(R_GEAR_GAIN, gear_word(16, 16, 16, 16));
+  ctrl = CTRL_RUN | (reject_mode ? (32'd1 << CTRL_REJECT_MODE) : 32'd0);
+  start_link(600, ctrl);
+  expect_lock(1500);
+  wait_snapshot(1000);
+  qwr(R_CTRL, ctrl | (32'd1 << CTRL_ADAPT_EN));
+endtask
+
+task automatic wait_reject(input int max_decisions, output bit seen);
+  longint rejects = model.n_reject;
+  longint stop_at = model.n_dec + max_decisions;
+  seen = 0;
+  while (model.n_dec < stop_at) begin
+    wait_cycles(1);
+    if (model.n_reject != rejects) begin
+      seen = 1;
+      break;
+    end
+  end
+endtask
+
+task automatic test_adapt_recovery();
+  bit [31:0] d;
+  bit seen;
+  pole_drive_link(1, 'h3F6000, pole_word(0.975));
+  wait_reject(6000 * len_scale, seen);
+  if (!seen) begin
+    fail("no proposal was rejected");
+  end else begin
+    // the rollback lands at the next boundary, within 4 symbols of the symbol that proposed
+    wait_cycles(40);
+    if (model.last_rb_k != model.last_reject_k + 1)
+      fail($sformatf("rejected at boundary %0d, rollback at %0d", model.last_reject_k,
+                     model.last_rb_k));
+    if (model.last_rb_k - model.last_reject_prop_k > 4)
+      fail($sformatf("proposal of symbol %0d restored at boundary %0d", model.last_reject_prop_k,
+                     model.last_rb_k));
+    qrd(R_EVENT, d);
+    qrd(12'(R_CNT + 4 * CNT_REJECT), d);
+    qrd(12'(R_CNT + 4 * CNT_ROLLBACK), d);
+    expect_lock(2000, 0);
+  end
+  capture_read();
+  read_monitors();
+  report_engine();
+  min_decisions = 1000;
+endtask
+
+// CORNER CASES
+// A channel pole beyond rmax: in project mode the adapted pole rides the boundary
+task automatic test_adapt_project();
+  bit [31:0] d;
+  pole_drive_link(0, 'h3F6000, pole_word(0.975));
+  for (int i = 0; i < 30 * len_scale; i++) begin
+    wait_decisions(100);
+    read_status(d);
+    if (model.rides > 200) break;
+  end
+  capture_read();
+  qrd(12'(R_CNT + 4 * CNT_PROJECT), d);
+  read_monitors();
+  report_engine();
+  if (model.n_project == 0) fail("no proposal was projected");
+  if (model.rides == 0) fail("the pole never reached rmax");
+  if (model.n_reject != 0) fail("a proposal was rejected in project mode");
+  min_decisions = 1000;
+endtask
+
+// Biquad poles at a repeated real root, then a complex pair and distinct real roots next to it,
+// each adapted from there
+task automatic test_adapt_biquad_merge();
+  real roots[3] = '{0.90, 0.90, 0.90};
+  real a2_offsets[3] = '{0.0, 0.0004, -0.0004};
+  bit [31:0] d;
+  tails_link(4, 0.002, TAILS_ALL);
+  start_link(600);
+  expect_lock(1500);
+  wr(R_ADAPT_CFG, adapt_word(AD_POLE | AD_GAIN | AD_TRACK));
+  wr(R_GEAR_POLE, gear_word(2, 2, 2, 2));
+  wr(R_GEAR_GAIN, gear_word(16, 16, 16, 16));
+  qwr(R_CTRL, CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
+  for (int r = 0; r < 3; r++) begin
+    bank_buf = link_words;
+    bank_buf[W_A1] = pole_word(-2.0 * roots[r]);
+    bank_buf[W_A2] = pole_word(roots[r] * roots[r] + a2_offsets[r]);
+    write_shadow();
+    commit_and_wait(1);
+    wait_decisions(300 * len_scale);
+    capture_read();
+  end
+  read_monitors();
+  report_engine();
+  if (model.disc_sign_changes < 2) fail("the biquad roots never crossed the repeated root twice");
+  min_decisions = 1000;
+endtask
+
+// An impulse burst while TRAIN hands over to DATA, with the freeze on
+task automatic test_adapt_impulse_handover();
+  bit [31:0] d;
+  int min_train = 1024;
+  src_init(4, 0.002);
+  reset_dut();
+  adapt_configure(8, AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK);
+  wr(R_FREEZE, freeze_word('h100, 24));
+  start_link(8000, CTRL_ADAPT);
+  while (!(model.seq_state == SEQ_TRAIN && model.seq_count >= min_train - 6)) begin
+    wait_decisions(1);
+    if (model.n_dec > 12000) break;
+  end
+  if (model.seq_state != SEQ_TRAIN) fail("TRAIN was not reached");
+  u_src.trigger_impulse(0.6, 8);
+  for (int i = 0; i < 20; i++) begin
+    wait_decisions(2);
+    read_status(d);
+  end
+  expect_lock(6000, 0);
+  wait_decisions(200);
+  capture_read();
+  read_monitors();
+  report_engine();
+  if (model.n_frozen == 0) fail("the burst froze no update");
+  min_decisions = 2000;
+endtask
+
+// A commit written while the rollback of a rejected proposal is armed waits one boundary
+task automatic test_adapt_commit_rollback();
+  bit [31:0] d;
+  bit seen;
+  pole_drive_link(1, 'h3F6000, pole_word(0.975));
+  bank_buf = link_words;
+  scale_ffe(63, 64);
+  write_shadow();
+  wait_reject(6000 * len_scale, seen);
+  if (!seen) begin
+    fail("no proposal was rejected");
+  end else begin
+    wr(R_CMD, 32'd1 << CMD_COMMIT);
+    for (int i = 0; i < 4; i++) begin
+      wait_cycles(14);
+      rd(R_STATUS, d);
+    end
+    rd(R_EVENT, d);
+    wait_decisions(4);
+    read_status(d);
+    qrd(R_EVENT, d);
+    if (model.last_rb_k != model.last_reject_k + 1) fail("the rollback did not land next");
+  end
+  wr(R_CTRL, CTRL_RUN | (32'd1 << CTRL_REJECT_MODE));
+  expect_lock(2000, 0);
+  capture_read();
+  read_monitors();
+  report_engine();
+  min_decisions = 1000;
+endtask
+
+// A biquad with a repeated root close to one and no gain saturates its state. SAT_LIMIT clears
+// it, first without a snapshot, then with one, which rolls back to the snapshot bank.
+task automatic test_tail_sat_limit();
+  bit [31:0] d;
+  real r = 0.999;
+  tails_link(4, 0.002, TAILS_ALL);
+  wr(R_SNAP_COUNT, 64);
+  wr(R_TAIL_CFG, tail_word(16, 16, 16, TAILS_ALL, 6));
+  start_link(600, CTRL_RUN & ~(32'd1 << CTRL_SNAP_EN));
+  expect_lock(1500);
+
+  // no snapshot, so the section is only cleared
+  bank_buf = link_words;
+  bank_buf[W_GB] = 0;
+  bank_buf[W_A1] = -int'(2.0 * r * 4194304.0);
+  bank_buf[W_A2] = int'(r * r * 4194304.0);
+  write_shadow();
+  commit_and_wait(1);
+  for (int i = 0; i < 20 * len_scale && model.n_tail_clear < 3; i++) begin
+    wait_decisions(100);
+    qrd(12'(R_CNT + 4 * CNT_SAT_TAIL), d);
+    read_status(d);
+  end
+  if (model.n_tail_clear == 0) fail("the biquad state never reached SAT_LIMIT");
+  if (model.last_rb_k >= 0) fail("a rollback landed without a snapshot");
+
+  // a snapshot of the benign bank, then the same bank rolls back
+  bank_buf = link_words;
+  write_shadow();
+  commit_and_wait(1);
+  qwr(R_CTRL, CTRL_RUN);
+  wait_snapshot(1500);
+  qwr(R_CTRL, CTRL_RUN & ~(32'd1 << CTRL_SNAP_EN));
+  bank_buf = link_words;
+  bank_buf[W_GB] = 0;
+  bank_buf[W_A1] = -int'(2.0 * r * 4194304.0);
+  bank_buf[W_A2] = int'(r * r * 4194304.0);
+  write_shadow();
+  commit_and_wait(1);
+  for (int i = 0; i < 20 * len_scale && model.last_rb_k < 0; i++) begin
+    wait_decisions(100);
+    read_status(d);
+  end
+  if (model.last_rb_k < 0) fail("the saturated section armed no rollback");
+  else if (model.last_rb_k != model.last_tail_clear_k + 1)
+    fail($sformatf("cleared in symbol %0d, rollback at boundary %0d", model.last_tail_clear_k,
+                   model.last_rb_k));
+  expect_lock(2000, 0);
+  capture_read();
+  read_monitors();
+  report_engine();
+  min_decisions = 1000;
+endtask
+
+// Impulse bursts freeze the updates for FREEZE.HOLD decisions
+task automatic test_adapt_freeze();
+  bit [31:0] d;
+  tails_link(4, 0.002, TAILS_ALL);
+  u_src.set_impulse(0.004, 0.35, 3);
+  wr(R_ADAPT_CFG, adapt_word(AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_TRACK));
+  gears_default();
+  wr(R_GEAR_LEN, 0);
+  wr(R_GEAR_FFE, gear_word(14, 14, 14, 14));
+  wr(R_GEAR_DFE, gear_word(14, 14, 14, 14));
+  wr(R_GEAR_GAIN, gear_word(18, 18, 18, 18));
+  wr(R_GEAR_POLE, gear_word(16, 16, 16, 16));
+  wr(R_FREEZE, freeze_word('h60, 16));
+  start_link(600, CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
+  expect_lock(1500);
+  wait_decisions(300 * len_scale);
+  capture_read();
+
+  // no threshold, then a hold of zero
+  qwr(R_FREEZE, 0);
+  wait_decisions(150);
+  qwr(R_FREEZE, freeze_word('h60, 0));
+  wait_decisions(150);
+  qwr(R_FREEZE, freeze_word('h40, 40));
+  wait_decisions(200 * len_scale);
+  capture_read();
+  read_monitors();
+  report_engine();
+  if (model.n_frozen == 0) fail("no update was frozen");
+  if (u_src.impulses == 0) fail("no impulse burst was sent");
+  min_decisions = 1000;
+endtask
+
+// Short gears, one of zero length, through the whole walk with every group adapting
+task automatic test_adapt_gears();
+  bit [31:0] d;
+  tails_link(4, 0.002, TAILS_ALL);
+  wr(R_ADAPT_CFG, adapt_word(AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK, 1, 2));
+  wr(R_GEAR_FFE, gear_word(13, 31, 15, 17));
+  wr(R_GEAR_DFE, gear_word(13, 31, 15, 17));
+  wr(R_GEAR_GAIN, gear_word(17, 31, 18, 20));
+  wr(R_GEAR_POLE, gear_word(14, 31, 16, 18));
+  wr(R_GEAR_LEN, gear_len_word(2, 0, 3));
+  start_link(600, CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
+  expect_lock(2000);
+  for (int i = 0; i < 4; i++) begin
+    wait_decisions(100 * len_scale);
+    capture_read();
+  end
+
+  // the tables change while the gear runs
+  qwr(R_GEAR_FFE, gear_word(12, 12, 12, 16));
+  qwr(R_GEAR_POLE, gear_word(12, 12, 12, 15));
+  wait_decisions(200);
+  capture_read();
+  read_monitors();
+  report_engine();
+  if (model.adapt_c < 64 * 5) fail("the last gear was never reached");
+  min_decisions = 800;
+endtask
