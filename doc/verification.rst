@@ -19,10 +19,11 @@ Testbench
      - file
      - contents
    * - reference model
-     - dv/model/pk_ref_pkg.sv
+     - dv/model/pk_ref_pkg.sv, dv/model/pk_ref_adapt.svh
      - per-symbol bit-exact model of the shipped builds: strobe supervisor,
-       line conditioner, matched delay, FFE, DFE and slicer, sequencer, MSE and
-       SNR, lock, bank rules with the exact region test, and the register map
+       line conditioner, matched delay, FFE, DFE and slicer, tail sections,
+       adaptation engine with proposals, sequencer, MSE and SNR, lock, bank
+       rules with the exact region test, and the register map
    * - top testbench
      - dv/tb/pk_tb_top.sv, dv/tb/pk_tb_lib.svh
      - clock, reset, scoreboard of every decision, latency checker, cycle
@@ -56,6 +57,15 @@ Testbench
 The latency checker records the strobe cycle of every ADC sample and checks
 every decision against 48 + 16 K cycles after the strobe of its cursor
 sample, in every top-level test.
+
+The same testbench also builds without the design (``make test_model``, or
+``make test_model_one TEST=name``). The model then drives the ports just after
+each clock edge, so a test runs against the model alone. This is how we check
+that the model converges and that a test reaches the case it is written for
+before the design has the feature. Only the latency checker and the tests' own
+expectations can fail in this mode. The adaptation tests take register
+overrides on the command line (``+OVR0=0b0:00002108``), so other settings can be
+tried without a rebuild.
 
 Unit tests
 ----------
@@ -132,6 +142,36 @@ the ones marked in ``dv/mk/top.mk`` also in BIQUAD_ENABLE = 0.
        rollback and relock
    * - bank_rmax
      - rmax changes that project the active bank
+   * - adapt_startup
+     - blind start on a benign channel from a single cursor tap committed
+       during restart: AGC, two-level BLIND adaptation, PRBS synchronization,
+       TRAIN with the tail gains and then the poles, hand-over, lock and
+       tracking in DATA, with the adapted bank read back by captures
+   * - tails_fixed
+     - float64 banks with their tail gains and poles on the worst channel,
+       section enables and start counts changed around every boundary offset
+   * - adapt_recovery
+     - the transformer corner of the channel steps down (case
+       ch04_hp300), pole tracking in reject mode drives the first pole past a
+       low rmax, the proposal is rejected at its boundary, the snapshot bank
+       lands at the next one and lock returns within 2,000 decisions
+   * - adapt_project
+     - the same channel in project mode, so the adapted pole rides rmax
+   * - adapt_biquad_merge
+     - biquad poles committed at a repeated real root, next to it as a complex
+       pair and as distinct real roots, each adapted from there
+   * - adapt_impulse_handover
+     - an impulse burst in the last symbols of TRAIN, with the freeze on
+   * - adapt_commit_rollback
+     - a commit written while the rollback of a rejected proposal is armed,
+       which resolves one boundary after the rollback
+   * - tail_sat_limit
+     - a biquad with a repeated root close to one and no gain, whose state
+       reaches TAIL_CFG.SAT_LIMIT, first without a snapshot and then with one,
+       which rolls back at the next boundary
+   * - adapt_freeze, adapt_gears
+     - impulse bursts against FREEZE.THR and FREEZE.HOLD, and short gear tables
+       with a gear of zero length, with every group adapting
 
 Mutants
 -------

@@ -213,9 +213,17 @@
         end
       end
       s.tail_sum = sum;
-      if (sat_any) begin
-        cnt_inc[CNT_SAT_TAIL]++;
-        ev_set[EV_SAT] = 1;
+      s.tail_sat = sat_any;
+    endfunction
+
+    // The state update may finish as late as fin, so the count follows at fin and stays within the
+    // 8 cycles of every cycle the update can take
+    function void tail_count();
+      foreach (syms[i]) begin
+        if (syms[i].windowed && syms[i].tail_sat && syms[i].t_new + T_FIN == cyc) begin
+          cnt_inc[CNT_SAT_TAIL]++;
+          ev_set[EV_SAT] = 1;
+        end
       end
     endfunction
 

@@ -138,6 +138,7 @@ package pk_ref_pkg;
   localparam int LAT = 48;
   localparam int T_PRE = 25;
   localparam int T_BOUND = 32;  // last window cycle after the newest sample strobe
+  localparam int T_FIN = 41;
   localparam int ADC_WDOG = 32;
   localparam int RMAX_WORK = 64;  // projection time assumed for an rmax change
   localparam int RELOCK_SYMS = 2000;
@@ -306,6 +307,7 @@ package pk_ref_pkg;
     bit [15:0] dfe_mask;
     bit [31:0] tail_cfg;
     longint tail_sum;  // T_k
+    bit tail_sat;
     longint ts[3];  // tail states s[k]
     longint h[4];  // gradient factors h_1, h_2, h_a1, h_a2
     bit adapt_sat;
@@ -728,6 +730,8 @@ package pk_ref_pkg;
           o.apb_rdata = read_reg(a);
           o.apb_len_id = lenient_id(a);
           o.apb_exact = exact_mask(o.apb_len_id);
+          // the cycle in which a tail saturation arms its rollback is not fixed
+          if (a == R_STATUS && rb_tail_k >= 0) o.apb_exact[ST_ROLLBACK_PEND] = 0;
         end
       end else begin
         bit [31:0] d = in.apb_wdata;
@@ -1273,6 +1277,7 @@ package pk_ref_pkg;
         end
         if (take) process_sample(x);
         foreach (syms[i]) if (syms[i].t_bound == cyc) boundary(syms[i]);
+        tail_count();
         budget();
       end else begin
         if (commit_pend && !commit_fin && cyc >= commit_t + 8) resolve_commit();

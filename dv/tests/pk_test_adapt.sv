@@ -88,7 +88,7 @@ task automatic gears_default();
   wr(R_GEAR_FFE, gear_word(10, 11, 12, 13));
   wr(R_GEAR_DFE, gear_word(31, 11, 12, 13));
   wr(R_GEAR_GAIN, gear_word(15, 16, 17, 18));
-  wr(R_GEAR_POLE, gear_word(12, 13, 14, 15));
+  wr(R_GEAR_POLE, gear_word(18, 19, 20, 21));
   wr(R_GEAR_LEN, gear_len_word(8, 8, 16));
 endtask
 
@@ -116,6 +116,11 @@ task automatic tails_link(input int channel, input real sigma, input bit [2:0] e
   wr(R_TAIL_CFG, tail_word(16, 16, 16, enables));
 endtask
 
+// The cursor tap of the blind start sits on the peak of the channel's pulse, which falls on an
+// even T/2 offset for the cases sampled at phase 0. On an odd offset two symbols share the tap
+// and the blind start can settle on the inverted sequence.
+localparam int START_CURSOR = 9;
+
 task automatic report_engine();
   $display("[tb] engine: %0d proposals, %0d accepted, %0d projected, %0d rejected, %0d frozen, %0d tail clears, %0d rides, %0d discriminant sign changes",
            model.n_prop, model.n_accept, model.n_project, model.n_reject, model.n_frozen,
@@ -128,7 +133,7 @@ task automatic test_adapt_startup();
   bit [31:0] d;
   src_init(plus_int("CH", 4), 0.002);
   reset_dut();
-  adapt_configure(plus_int("CURSOR", 8), AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK);
+  adapt_configure(plus_int("CURSOR", START_CURSOR), AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK);
   start_link(8000, plus_int("CTRL", CTRL_ADAPT));
   expect_lock(plus_int("LOCK_WITHIN", 9000) * len_scale);
   capture_read();
@@ -172,21 +177,24 @@ task automatic test_tails_fixed();
 endtask
 
 // RECOVERY
-// The bank's first pole sits below the channel's tail, so tracking drives it up to rmax
-task automatic pole_drive_link(input bit reject_mode, input int rmax, input int p1_start);
+// The transformer corner of the channel steps down, so the tail pole of the first section is
+// driven towards one, past an rmax programmed below the channel's new pole
+string hp_step_case = "channels/ch04_hp300.txt";
+
+task automatic channel_case(input string name);
+  u_src.load_channel($sformatf("%s/%s", cases_dir, name));
+endtask
+
+task automatic pole_track_link(input bit reject_mode, input int rmax);
   bit [31:0] ctrl;
   tails_link(4, 0.002, TAILS_ALL);
   wr(R_SNAP_COUNT, 64);
   wr(R_RMAX, 32'(rmax));
   wait_cycles(100);
-  bank_buf = link_words;
-  bank_buf[W_P1] = p1_start;
-  if (bank_buf[W_P2] > rmax) bank_buf[W_P2] = rmax;
-  link_words = bank_buf;
-  load_bank();
   wr(R_ADAPT_CFG, adapt_word(AD_POLE | AD_GAIN | AD_TRACK));
-  wr(R_GEAR_POLE, gear_word(4, 4, 4, 4));
+  wr(R_GEAR_POLE, gear_word(20, 20, 20, 20));
   wr(R_GEAR_GAIN, gear_word(16, 16, 16, 16));
+  apply_overrides();
   ctrl = CTRL_RUN | (reject_mode ? (32'd1 << CTRL_REJECT_MODE) : 32'd0);
   start_link(600, ctrl);
   expect_lock(1500);
@@ -207,27 +215,35 @@ task automatic wait_reject(input int max_decisions, output bit seen);
   end
 endtask
 
+// The first rejected proposal is caught at its boundary, the rollback lands at the next one and
+// the link locks again once the step is over
 task automatic test_adapt_recovery();
   bit [31:0] d;
   bit seen;
-  pole_drive_link(1, 'h3F6000, pole_word(0.975));
+  int reject_k;
+  int prop_k;
+  pole_track_link(1, 'h3FE000);
+  wait_decisions(200);
+  if (model.n_reject != 0) fail("a proposal was rejected before the channel step");
+  channel_case(hp_step_case);
   wait_reject(6000 * len_scale, seen);
   if (!seen) begin
     fail("no proposal was rejected");
   end else begin
-    // the rollback lands at the next boundary, within 4 symbols of the symbol that proposed
+    reject_k = model.last_reject_k;
+    prop_k = model.last_reject_prop_k;
+    channel_case("channels/ch04.txt");
     wait_cycles(40);
-    if (model.last_rb_k != model.last_reject_k + 1)
-      fail($sformatf("rejected at boundary %0d, rollback at %0d", model.last_reject_k,
-                     model.last_rb_k));
-    if (model.last_rb_k - model.last_reject_prop_k > 4)
-      fail($sformatf("proposal of symbol %0d restored at boundary %0d", model.last_reject_prop_k,
-                     model.last_rb_k));
+    if (model.last_rb_k != reject_k + 1)
+      fail($sformatf("rejected at boundary %0d, rollback at %0d", reject_k, model.last_rb_k));
+    if (model.last_rb_k - prop_k > 4)
+      fail($sformatf("proposal of symbol %0d restored at boundary %0d", prop_k, model.last_rb_k));
     qrd(R_EVENT, d);
     qrd(12'(R_CNT + 4 * CNT_REJECT), d);
     qrd(12'(R_CNT + 4 * CNT_ROLLBACK), d);
     expect_lock(2000, 0);
   end
+  wait_decisions(100);
   capture_read();
   read_monitors();
   report_engine();
@@ -235,14 +251,15 @@ task automatic test_adapt_recovery();
 endtask
 
 // CORNER CASES
-// A channel pole beyond rmax: in project mode the adapted pole rides the boundary
+// The channel's tail pole lies beyond rmax, so in project mode the adapted pole rides the boundary
 task automatic test_adapt_project();
   bit [31:0] d;
-  pole_drive_link(0, 'h3F6000, pole_word(0.975));
-  for (int i = 0; i < 30 * len_scale; i++) begin
+  pole_track_link(0, 'h3FE000);
+  channel_case(hp_step_case);
+  for (int i = 0; i < 40 * len_scale; i++) begin
     wait_decisions(100);
     read_status(d);
-    if (model.rides > 200) break;
+    if (model.rides > 300) break;
   end
   capture_read();
   qrd(12'(R_CNT + 4 * CNT_PROJECT), d);
@@ -264,8 +281,9 @@ task automatic test_adapt_biquad_merge();
   start_link(600);
   expect_lock(1500);
   wr(R_ADAPT_CFG, adapt_word(AD_POLE | AD_GAIN | AD_TRACK));
-  wr(R_GEAR_POLE, gear_word(2, 2, 2, 2));
+  wr(R_GEAR_POLE, gear_word(16, 16, 16, 16));
   wr(R_GEAR_GAIN, gear_word(16, 16, 16, 16));
+  apply_overrides();
   qwr(R_CTRL, CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
   for (int r = 0; r < 3; r++) begin
     bank_buf = link_words;
@@ -288,9 +306,12 @@ task automatic test_adapt_impulse_handover();
   int min_train = 1024;
   src_init(4, 0.002);
   reset_dut();
-  adapt_configure(8, AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK);
-  wr(R_FREEZE, freeze_word('h100, 24));
+  adapt_configure(START_CURSOR, AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK);
   start_link(8000, CTRL_ADAPT);
+
+  // the freeze starts once training runs, because blind errors are large
+  while (model.seq_state != SEQ_TRAIN && model.n_dec < 12000) wait_decisions(1);
+  qwr(R_FREEZE, freeze_word(plus_int("FREEZE_THR", 'h100), 24));
   while (!(model.seq_state == SEQ_TRAIN && model.seq_count >= min_train - 6)) begin
     wait_decisions(1);
     if (model.n_dec > 12000) break;
@@ -314,41 +335,46 @@ endtask
 task automatic test_adapt_commit_rollback();
   bit [31:0] d;
   bit seen;
-  pole_drive_link(1, 'h3F6000, pole_word(0.975));
+  int reject_k;
+  pole_track_link(1, 'h3FE000);
   bank_buf = link_words;
   scale_ffe(63, 64);
   write_shadow();
+  channel_case(hp_step_case);
   wait_reject(6000 * len_scale, seen);
   if (!seen) begin
     fail("no proposal was rejected");
   end else begin
+    reject_k = model.last_reject_k;
     wr(R_CMD, 32'd1 << CMD_COMMIT);
+    channel_case("channels/ch04.txt");
     for (int i = 0; i < 4; i++) begin
       wait_cycles(14);
       rd(R_STATUS, d);
     end
     rd(R_EVENT, d);
+    if (model.last_rb_k != reject_k + 1) fail("the rollback did not land at the next boundary");
     wait_decisions(4);
     read_status(d);
     qrd(R_EVENT, d);
-    if (model.last_rb_k != model.last_reject_k + 1) fail("the rollback did not land next");
   end
-  wr(R_CTRL, CTRL_RUN | (32'd1 << CTRL_REJECT_MODE));
   expect_lock(2000, 0);
+  wait_decisions(200);
   capture_read();
   read_monitors();
   report_engine();
   min_decisions = 1000;
 endtask
 
-// A biquad with a repeated root close to one and no gain saturates its state. SAT_LIMIT clears
-// it, first without a snapshot, then with one, which rolls back to the snapshot bank.
+// A biquad with a repeated root close to one and no gain saturates its state now and then.
+// SAT_LIMIT clears it, first without a snapshot, then with one, which rolls back to the snapshot
+// bank.
 task automatic test_tail_sat_limit();
   bit [31:0] d;
-  real r = 0.999;
+  real r = 0.9995;
   tails_link(4, 0.002, TAILS_ALL);
   wr(R_SNAP_COUNT, 64);
-  wr(R_TAIL_CFG, tail_word(16, 16, 16, TAILS_ALL, 6));
+  wr(R_TAIL_CFG, tail_word(16, 16, 16, TAILS_ALL, 2));
   start_link(600, CTRL_RUN & ~(32'd1 << CTRL_SNAP_EN));
   expect_lock(1500);
 
@@ -359,7 +385,7 @@ task automatic test_tail_sat_limit();
   bank_buf[W_A2] = int'(r * r * 4194304.0);
   write_shadow();
   commit_and_wait(1);
-  for (int i = 0; i < 20 * len_scale && model.n_tail_clear < 3; i++) begin
+  for (int i = 0; i < 40 * len_scale && model.n_tail_clear == 0; i++) begin
     wait_decisions(100);
     qrd(12'(R_CNT + 4 * CNT_SAT_TAIL), d);
     read_status(d);
@@ -380,7 +406,7 @@ task automatic test_tail_sat_limit();
   bank_buf[W_A2] = int'(r * r * 4194304.0);
   write_shadow();
   commit_and_wait(1);
-  for (int i = 0; i < 20 * len_scale && model.last_rb_k < 0; i++) begin
+  for (int i = 0; i < 40 * len_scale && model.last_rb_k < 0; i++) begin
     wait_decisions(100);
     read_status(d);
   end
@@ -406,8 +432,9 @@ task automatic test_adapt_freeze();
   wr(R_GEAR_FFE, gear_word(14, 14, 14, 14));
   wr(R_GEAR_DFE, gear_word(14, 14, 14, 14));
   wr(R_GEAR_GAIN, gear_word(18, 18, 18, 18));
-  wr(R_GEAR_POLE, gear_word(16, 16, 16, 16));
+  wr(R_GEAR_POLE, gear_word(20, 20, 20, 20));
   wr(R_FREEZE, freeze_word('h60, 16));
+  apply_overrides();
   start_link(600, CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
   expect_lock(1500);
   wait_decisions(300 * len_scale);
@@ -436,8 +463,9 @@ task automatic test_adapt_gears();
   wr(R_GEAR_FFE, gear_word(13, 31, 15, 17));
   wr(R_GEAR_DFE, gear_word(13, 31, 15, 17));
   wr(R_GEAR_GAIN, gear_word(17, 31, 18, 20));
-  wr(R_GEAR_POLE, gear_word(14, 31, 16, 18));
+  wr(R_GEAR_POLE, gear_word(18, 31, 20, 22));
   wr(R_GEAR_LEN, gear_len_word(2, 0, 3));
+  apply_overrides();
   start_link(600, CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
   expect_lock(2000);
   for (int i = 0; i < 4; i++) begin
@@ -447,7 +475,7 @@ task automatic test_adapt_gears();
 
   // the tables change while the gear runs
   qwr(R_GEAR_FFE, gear_word(12, 12, 12, 16));
-  qwr(R_GEAR_POLE, gear_word(12, 12, 12, 15));
+  qwr(R_GEAR_POLE, gear_word(17, 17, 17, 19));
   wait_decisions(200);
   capture_read();
   read_monitors();
