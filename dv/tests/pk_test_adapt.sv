@@ -243,7 +243,9 @@ task automatic test_adapt_recovery();
     qrd(12'(R_CNT + 4 * CNT_ROLLBACK), d);
     expect_lock(2000, 0);
   end
-  wait_decisions(100);
+
+  // tracking goes on from the restored bank
+  wait_decisions(300 * len_scale);
   capture_read();
   read_monitors();
   report_engine();
