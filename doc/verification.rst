@@ -224,6 +224,16 @@ every test target:
 The counts are those the testbenches print, so a unit test that checks every
 cycle counts far more than one that checks every transaction.
 
+The twelve adaptation runs (``ADAPT_TESTS`` in ``dv/mk/top.mk``) are part of
+``test_top`` but fail until the tail sections and the adaptation engine are
+built, because the design then differs from the model at the first symbol that
+uses a tail or a proposal. Against the model alone (``make test_model``) the
+ten BIQUAD_ENABLE = 1 runs pass. In that mode the blind start on ch04 reaches
+lock after about 2,300 decisions. The model also checks its own invariants at
+every boundary: the poles of A pass the region test under the rmax in force,
+a rejected proposal's rollback lands at the next boundary and a tail
+saturation's rollback at the boundary after its symbol.
+
 Not run yet
 -----------
 

@@ -253,6 +253,8 @@ module pk_tb_top;
     longint t_cursor;
     longint t;
     len_read_t r;
+    bit signed [11:0] model_soft;
+    bit signed [11:0] model_error;
     rst_hist = {rst_hist[1:0], rst_n};
     in_reset = (rst_hist != 3'b111);
     access = psel && penable && pready;
@@ -310,11 +312,14 @@ module pk_tb_top;
         fail($sformatf("dec_strobe %b, model %b", dec_strobe, o.dec_strobe));
       end else if (dec_strobe) begin
         n_dec_checked++;
+        // copies, because $signed of a packed struct member prints wrongly in this simulator
+        model_soft = o.dec_soft;
+        model_error = o.dec_error;
         if (dec_symbol !== o.dec_symbol || dec_soft !== o.dec_soft || dec_error !== o.dec_error)
           fail($sformatf(
                "decision %0d: symbol %0d soft %0d error %0d, model symbol %0d soft %0d error %0d",
                n_dec_checked, dec_symbol, $signed(dec_soft), $signed(dec_error), o.dec_symbol,
-               $signed(o.dec_soft), $signed(o.dec_error)));
+               model_soft, model_error));
       end
       if (dec_strobe === 1'b1) begin
         hold_valid = 1;
