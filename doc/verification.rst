@@ -19,7 +19,7 @@ Testbench
      - file
      - contents
    * - reference model
-     - dv/model/pk_ref_pkg.sv
+     - dv/model/pk_ref_pkg.sv, dv/model/pk_ref_adapt.svh
      - per-symbol bit-exact model of the shipped builds: strobe supervisor,
        line conditioner, matched delay, FFE, DFE and slicer, sequencer, MSE and
        SNR, lock, bank rules with the exact region test, and the register map
@@ -35,6 +35,10 @@ Testbench
        the one-sided rule, Mueller-Muller detector and PI loop with the
        decision delay of the step, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
        cursor basepoint of every symbol for the latency checker
+
+       line conditioner, matched delay, FFE, DFE and slicer, tail sections,
+       adaptation engine with proposals, sequencer, MSE and SNR, lock, bank
+       rules with the exact region test, and the register map
    * - top testbench
      - dv/tb/pk_tb_top.sv, dv/tb/pk_tb_lib.svh
      - clock, reset, scoreboard of every decision, latency checker, cycle
@@ -87,6 +91,15 @@ own conditions (lock, slips, misadjustment, drift), never the design.
 The echo and timing tests take their link settings (canceller gears, echo
 level, loop shifts, noise) from ``dv/tests/cases/link.txt``, and a plusarg of
 the same name in capitals (``+TR_KP=10``) overrides a setting for one run.
+
+The same testbench also builds without the design (``make test_model``, or
+``make test_model_one TEST=name``). The model then drives the ports just after
+each clock edge, so a test runs against the model alone. This is how we check
+that the model converges and that a test reaches the case it is written for
+before the design has the feature. Only the latency checker and the tests' own
+expectations can fail in this mode. The adaptation tests take register
+overrides on the command line (``+OVR0=0b0:00002108``), so other settings can be
+tried without a rebuild.
 
 Unit tests
 ----------
@@ -371,6 +384,37 @@ symbols, so hand-over (near symbol 17,000) comes before its data starts. Pole
 steps of 2^-21 in gear 1 made the biquad of ch15 diverge in the float model, so
 the pole gears keep a factor of two from that.
 
+   * - adapt_startup
+     - blind start on a benign channel from a single cursor tap committed
+       during restart: AGC, two-level BLIND adaptation, PRBS synchronization,
+       TRAIN with the tail gains and then the poles, hand-over, lock and
+       tracking in DATA, with the adapted bank read back by captures
+   * - tails_fixed
+     - float64 banks with their tail gains and poles on the worst channel,
+       section enables and start counts changed around every boundary offset
+   * - adapt_recovery
+     - the transformer corner of the channel steps down (case
+       ch04_hp300), pole tracking in reject mode drives the first pole past a
+       low rmax, the proposal is rejected at its boundary, the snapshot bank
+       lands at the next one and lock returns within 2,000 decisions
+   * - adapt_project
+     - the same channel in project mode, so the adapted pole rides rmax
+   * - adapt_biquad_merge
+     - biquad poles committed at a repeated real root, next to it as a complex
+       pair and as distinct real roots, each adapted from there
+   * - adapt_impulse_handover
+     - an impulse burst in the last symbols of TRAIN, with the freeze on
+   * - adapt_commit_rollback
+     - a commit written while the rollback of a rejected proposal is armed,
+       which resolves one boundary after the rollback
+   * - tail_sat_limit
+     - a biquad with a repeated root close to one and no gain, whose state
+       reaches TAIL_CFG.SAT_LIMIT, first without a snapshot and then with one,
+       which rolls back at the next boundary
+   * - adapt_freeze, adapt_gears
+     - impulse bursts against FREEZE.THR and FREEZE.HOLD, and short gear tables
+       with a gear of zero length, with every group adapting
+
 Mutants
 -------
 
@@ -422,6 +466,16 @@ every test target:
 
 The counts are those the testbenches print, so a unit test that checks every
 cycle counts far more than one that checks every transaction.
+
+The twelve adaptation runs (``ADAPT_TESTS`` in ``dv/mk/top.mk``) are part of
+``test_top`` but fail until the tail sections and the adaptation engine are
+built, because the design then differs from the model at the first symbol that
+uses a tail or a proposal. Against the model alone (``make test_model``) the
+ten BIQUAD_ENABLE = 1 runs pass. In that mode the blind start on ch04 reaches
+lock after about 2,300 decisions. The model also checks its own invariants at
+every boundary: the poles of A pass the region test under the rmax in force,
+a rejected proposal's rollback lands at the next boundary and a tail
+saturation's rollback at the boundary after its symbol.
 
 Not run yet
 -----------

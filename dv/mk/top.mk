@@ -38,6 +38,13 @@ TOP_TESTS := \
 	tr_acquire_fast:1_1_1:91 tr_acquire_slow:1_1_1:92 tr_slip:1_1_1:93 tr_cursor_slips:1_1_1:94 \
 	tr_drift:1_1_1:95 ec_converge:1_1_1:96
 
+# Tail sections, adaptation and proposals
+TOP_TESTS += \
+	adapt_startup:0_0_1:171 tails_fixed:0_0_1:172 tails_fixed:0_0_0:173 adapt_recovery:0_0_1:174 \
+	adapt_project:0_0_1:175 adapt_biquad_merge:0_0_1:176 adapt_impulse_handover:0_0_1:177 \
+	adapt_commit_rollback:0_0_1:178 tail_sat_limit:0_0_1:179 adapt_freeze:0_0_1:180 \
+	adapt_gears:0_0_1:181 adapt_startup:0_0_0:182
+
 # Long versions, outside the per-landing run
 TOP_LONG_TESTS := \
 	ec_converge:1_0_1:171 ec_tx_faults:1_0_1:173 \

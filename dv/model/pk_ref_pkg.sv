@@ -138,6 +138,7 @@ package pk_ref_pkg;
   localparam int LAT = 48;
   localparam int T_PRE = 25;
   localparam int T_BOUND = 32;  // last window cycle after the newest sample strobe
+  localparam int T_FIN = 41;
   localparam int ADC_WDOG = 32;
   localparam int RMAX_WORK = 64;  // projection time assumed for an rmax change
   localparam int RELOCK_SYMS = 2000;
@@ -254,15 +255,14 @@ package pk_ref_pkg;
     return (64'sd1 <<< 44) / rmax;
   endfunction
 
-  // Projects the poles of a bank under rmax, then zeroes them when the set still fails
-  function automatic void project_bank(ref bank_t b, input int rmax, input bit biquad);
+  // Projects the poles of a set that failed and returns the retest
+  function automatic bit project_poles(ref bank_t b, input int rmax, input bit biquad);
     longint r = rmax;
     longint r2 = r * r;
     longint inv = inv_of(rmax);
     longint p;
     longint a1;
     longint a2;
-    if (region_ok(b[W_P1], b[W_P2], b[W_A1], b[W_A2], rmax, biquad)) return;
     for (int i = W_P1; i <= W_P2; i++) begin
       p = b[i];
       if (labs(p) > r) b[i] = int'((p < 0) ? -r : r);
@@ -281,7 +281,13 @@ package pk_ref_pkg;
       b[W_A1] = int'(a1);
       b[W_A2] = int'(a2);
     end
-    if (!region_ok(b[W_P1], b[W_P2], b[W_A1], b[W_A2], rmax, biquad)) begin
+    return region_ok(b[W_P1], b[W_P2], b[W_A1], b[W_A2], rmax, biquad);
+  endfunction
+
+  // Projects the poles of a bank under rmax, then zeroes them when the set still fails
+  function automatic void project_bank(ref bank_t b, input int rmax, input bit biquad);
+    if (region_ok(b[W_P1], b[W_P2], b[W_A1], b[W_A2], rmax, biquad)) return;
+    if (!project_poles(b, rmax, biquad)) begin
       b[W_P1] = 0;
       b[W_P2] = 0;
       b[W_A1] = 0;
@@ -300,6 +306,16 @@ package pk_ref_pkg;
     bit [31:0] ffe_mask;
     bit [15:0] dfe_mask;
     longint t_base;  // strobe of the cursor basepoint
+
+    bit [31:0] tail_cfg;
+    longint tail_sum;  // T_k
+    bit tail_sat;
+    longint ts[3];  // tail states s[k]
+    longint h[4];  // gradient factors h_1, h_2, h_a1, h_a2
+    bit adapt_sat;
+    bit upd_any;
+    bit [BANK_WORDS-1:0] upd_mask;
+    longint delta[BANK_WORDS];  // step of each updated word, in E units for the poles
   endclass
 
   class pk_ref_model;
@@ -406,12 +422,15 @@ package pk_ref_pkg;
     // STATISTICS
     longint n_dec;
 
+`include "pk_ref_adapt.svh"
+
     function new(int biquad, int ec = 0, int tr = 0);
       biquad_enable = biquad;
       ec_enable = ec;
       tr_enable = tr;
       verbose = 0;
       cyc = 0;
+      adapt_init_stats();
       init_cfg();
       for (int i = 0; i < HIST; i++) hist_cyc[i] = -1;
       do_reset();
@@ -450,8 +469,7 @@ package pk_ref_pkg;
       add_cfg(R_BUDGET_SYNC, 32'h4000, 32'hFF_FFFF);
       add_cfg(R_BUDGET_TRAIN, 32'h40000, 32'hFF_FFFF);
       add_cfg(R_BUDGET_DATA, 32'h10000, 32'hFF_FFFF);
-      // Field layout given with the unit, so only zero is written by the tests
-      add_cfg(R_ADAPT_CFG, 0, 32'hFFFF_FFFF);
+      add_cfg(R_ADAPT_CFG, 0, 32'h00FF_FF3F);
       add_cfg(R_GEAR_FFE, 0, 32'hF_FFFF);
       add_cfg(R_GEAR_DFE, 0, 32'hF_FFFF);
       add_cfg(R_GEAR_GAIN, 0, 32'hF_FFFF);
@@ -554,6 +572,7 @@ package pk_ref_pkg;
       rmax_cur = RMAX_HI;
       ffe_mask_dp = cfg[R_FFE_MASK];
       dfe_mask_dp = cfg[R_DFE_MASK][15:0];
+      tail_cfg_dp = cfg[R_TAIL_CFG];
       agc_a = 64'h100 << 8;
       agc_in_use = 64'h100;
       good_mse = MSE_START;
@@ -597,6 +616,8 @@ package pk_ref_pkg;
       rb_req_stage = 0;
       ec_restart();
       tr_restart();
+
+      adapt_clear();
     endfunction
 
     function void restart_release();
@@ -726,6 +747,8 @@ package pk_ref_pkg;
           o.apb_rdata = read_reg(a);
           o.apb_len_id = lenient_id(a);
           o.apb_exact = exact_mask(o.apb_len_id);
+          // the cycle in which a tail saturation arms its rollback is not fixed
+          if (a == R_STATUS && rb_tail_k >= 0) o.apb_exact[ST_ROLLBACK_PEND] = 0;
         end
       end else begin
         bit [31:0] d = in.apb_wdata;
@@ -944,6 +967,7 @@ package pk_ref_pkg;
       for (int j = 2; j <= 16; j++) begin
         if (s.dfe_mask[j-1]) qs += 2 * longint'(s.bank[W_DFE+j-1] >>> 6) * dget(s.k - j);
       end
+      qs += s.tail_sum;
       q = sat(qs, 24);
       if (q != qs) sat_dfe = 1;
       b1t = s.dfe_mask[0] ? 2 * longint'(s.bank[W_DFE] >>> 6) * dget(s.k - 1) : 0;
@@ -986,6 +1010,8 @@ package pk_ref_pkg;
       err = sat(rnd(e, 8), 12);
       d_ring[s.k%32] = dlev;
       if (tr_enable != 0) tr_decision(s, z, dlev);
+
+      adapt_symbol(s, err, st);
 
       o.dec_strobe = 1;
       o.dec_symbol = 3'(dsym);
@@ -1108,6 +1134,7 @@ package pk_ref_pkg;
       if (commit_ok) begin
         bank_a = bank_s;
         bank_p = bank_s;
+        commit_landed = 1;
       end
     endfunction
 
@@ -1146,6 +1173,7 @@ package pk_ref_pkg;
     function void apply_rmax();
       bit bq = biquad_enable != 0;
       rmax_fin = 1;
+      rmax_landed = 1;
       rmax_cur = rmax_new;
       project_bank(bank_a, rmax_cur, bq);
       project_bank(bank_p, rmax_cur, bq);
@@ -1172,6 +1200,7 @@ package pk_ref_pkg;
       relock_cnt = 0;
       rb_count++;
       if (lim != 0 && rb_count >= lim) cause_set[AL_ROLLBACK_LIMIT] = 1;
+      adapt_rollback();
     endfunction
 
     function void boundary(pk_ref_sym s);
@@ -1181,9 +1210,13 @@ package pk_ref_pkg;
       s.bank = bank_a;
       s.ffe_mask = ffe_mask_dp;
       s.dfe_mask = dfe_mask_dp;
+      s.tail_cfg = tail_cfg_dp;
       s.windowed = 1;
       ffe_mask_dp = cfg[R_FFE_MASK];
       dfe_mask_dp = cfg[R_DFE_MASK][15:0];
+      tail_cfg_dp = cfg[R_TAIL_CFG];
+      tail_symbol(s);
+      bound_begin(s.k);
       if (rmax_pend && !rmax_fin && cyc >= rmax_t + RMAX_WORK) apply_rmax();
       if (rb_armed && cyc >= rb_t + 1) begin
         land_rollback();
@@ -1191,6 +1224,7 @@ package pk_ref_pkg;
       end
       if (commit_pend && !commit_fin && cyc >= commit_t + 8 && !rb_landed) resolve_commit();
       if (capture_pend && !capture_fin && cyc >= capture_t + 1) resolve_capture();
+      resolve_proposal();
       if (snap_running()) begin
         int need = int'(cfg[R_SNAP_COUNT][15:0]);
         if (need < (4 << m)) need = 4 << m;
@@ -1205,6 +1239,7 @@ package pk_ref_pkg;
           snap_cnt = 0;
         end
       end
+      bound_end();
       if (verbose > 0 && (rb_landed || ev_set[3:0] != 0 || commit_pend || capture_pend))
         $display("[model] cyc %0d boundary of k %0d events %b", cyc, s.k, ev_set);
     endfunction
@@ -1276,6 +1311,7 @@ package pk_ref_pkg;
         if (take) process_sample(x);
         if (tr_enable != 0) tr_cycle();
         foreach (syms[i]) if (syms[i].t_bound == cyc) boundary(syms[i]);
+        tail_count();
         budget();
       end else begin
         if (commit_pend && !commit_fin && cyc >= commit_t + 8) resolve_commit();
@@ -1305,10 +1341,12 @@ package pk_ref_pkg;
         if (restart_now || auto_rst_next) begin
           ffe_mask_dp = cfg[R_FFE_MASK];
           dfe_mask_dp = cfg[R_DFE_MASK][15:0];
+          tail_cfg_dp = cfg[R_TAIL_CFG];
         end
       end else if (restart_now) begin
         ffe_mask_dp = cfg[R_FFE_MASK];
         dfe_mask_dp = cfg[R_DFE_MASK][15:0];
+        tail_cfg_dp = cfg[R_TAIL_CFG];
         restart_release();
       end
       restart_q = restart_next;

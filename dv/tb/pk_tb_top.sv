@@ -379,6 +379,10 @@ module pk_tb_top;
   task automatic finish_test();
     repeat (LEN_WINDOW + 2) @(negedge clk);
     errors += u_apb.errors;
+    if (model.model_errors != 0) begin
+      fail($sformatf("model invariant broken %0d times, first: %s", model.model_errors,
+                     model.model_error_msg));
+    end
     if (n_dec_checked < min_decisions) begin
       fail($sformatf("only %0d decisions checked, %0d required", n_dec_checked, min_decisions));
     end
@@ -406,6 +410,7 @@ module pk_tb_top;
   `include "pk_test_reset.sv"
   `include "pk_test_strobe.sv"
   `include "pk_test_bank.sv"
+  `include "pk_test_adapt.sv"
   `include "pk_test_ec.sv"
   `include "pk_test_tr.sv"
 
