@@ -10,7 +10,6 @@
     longint alpha2;  // alpha[k-2]
 
     // ENGINE
-    int tr_enable;  // builds with timing recovery never update the cursor tap
     int pole_x[4];  // extra pole fraction bits of p1, p2, a1, a2
     longint adapt_c;  // decisions since restart in BLIND to DATA
     int freeze_left;
@@ -67,7 +66,6 @@
       disc_sign = 0;
       rides = 0;
       trace_bank = 0;
-      tr_enable = 0;
     endfunction
 
     function void model_error(string msg);
