@@ -1042,8 +1042,7 @@ shift of its group (see "Gears"). The updates are:
     gain i:      W = sat(W + rnd(e * s_i, sh + 1), 24)
 
 so that the step of the FFE and gain groups is 2^-sh in the units of their
-coefficients, and that of the DFE group, whose taps enter z as 2 b_j D, is
-2^(1 - sh).
+coefficients and that of the DFE group is 2^(1 - sh).
 
 Poles follow the gradient through sensitivities (S32F12), which are computed
 for every symbol whether or not an update is made. For the first-order
