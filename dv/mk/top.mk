@@ -65,14 +65,18 @@ TEST_TARGETS += test_top
 top_bin = $(TOP_BUILD)/b$(1)/Vpk_tb_top
 
 # The defines select the build, so every configuration has its own object folder and a
-# change of the RTL or the testbench rebuilds each configuration once.
+# change of the RTL or the testbench rebuilds each configuration once. Verilator itself
+# needs about 5 GB for this testbench, so the C++ generation of the builds takes turns
+# under a lock and only the C++ compilation runs side by side.
 $(TOP_BUILD)/b%/Vpk_tb_top: $(TOP_RTL_DEPS) $(TOP_TB_DEPS) $(TOP_CHK)
 	@mkdir -p $(TOP_BUILD)/b$*
 	@b=$*; ec=$${b%%_*}; rest=$${b#*_}; tr=$${rest%%_*}; bq=$${rest#*_}; \
 	echo "verilate top EC_ENABLE=$$ec TR_ENABLE=$$tr BIQUAD_ENABLE=$$bq"; \
-	verilator $(TOP_VFLAGS) +define+PK_EC_ENABLE=$$ec +define+PK_TR_ENABLE=$$tr \
-	  +define+PK_BIQUAD_ENABLE=$$bq -Mdir $(TOP_BUILD)/b$* -o Vpk_tb_top \
-	  $(TOP_TB) $(TOP_RTL_ARGS) $(TOP_CHK) > $(TOP_BUILD)/b$*.build.log 2>&1 \
+	{ flock $(TOP_BUILD)/verilate.lock verilator $(filter-out --binary,$(TOP_VFLAGS)) --cc --exe --main \
+	    +define+PK_EC_ENABLE=$$ec +define+PK_TR_ENABLE=$$tr +define+PK_BIQUAD_ENABLE=$$bq \
+	    -Mdir $(TOP_BUILD)/b$* -o Vpk_tb_top $(TOP_TB) $(TOP_RTL_ARGS) $(TOP_CHK) \
+	  && $(MAKE) --no-print-directory -C $(TOP_BUILD)/b$* -f Vpk_tb_top.mk -j $(TOP_JOBS); } \
+	  > $(TOP_BUILD)/b$*.build.log 2>&1 \
 	  || { tail -40 $(TOP_BUILD)/b$*.build.log; rm -f $@; exit 1; }
 
 top_build: $(foreach c,$(TOP_CONFIGS),$(call top_bin,$(c)))
