@@ -1009,7 +1009,7 @@ which is known when the window of symbol k opens. Every section sustains a
 16-cycle symbol spacing, and T_k enters the feedback sum q_k at fin.
 
 A state update that saturates counts in CNT_SAT_TAIL, once per symbol for all
-sections together. Each section counts the symbols in a row in which its state
+sections together, in the last cycle of the symbol's window. Each section counts the symbols in a row in which its state
 saturated. When the count of a section reaches TAIL_CFG.SAT_LIMIT in symbol k
 (a limit of 0 disables this watch), the section is cleared: o[k] still uses the
 saturated s[k], but the state kept for symbol k + 1 is 0 (both stored states of

@@ -135,7 +135,6 @@ Unit tests
        root and splitting again, restarts and a reset in mid-update, in the
        builds TR_ENABLE/BIQUAD_ENABLE 0/1, 0/0 and 1/1 against a per-symbol
        model in the testbench
-
    * - test_ec
      - pk_ec, pk_ec_store
      - every residual and every stored coefficient against an integer model
@@ -155,9 +154,6 @@ Unit tests
        proposals that pass, are projected, fail their retest or are rejected,
        with and without a snapshot, proposals meeting every higher event,
        random soak
-
-       command and MSE, requests meeting at one boundary, rmax changes with
-       projection, restart with pending requests, random soak
    * - test_tr
      - pk_tr
      - every interpolant value, number and hand-out cycle, every pre and fin

@@ -10,7 +10,7 @@ TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/model/*.svh) dv/tb/pk_tb_lib.svh $(wildca
 	dv/mk/top.mk
 TOP_JOBS ?= 2
 TOP_VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	-j $(TOP_JOBS) \
+	-j $(TOP_JOBS) --output-split 10000 --output-split-cfuncs 1000 \
 	+incdir+rtl/include +incdir+dv/tb +incdir+dv/tests +incdir+dv/model \
 	--x-assign unique --x-initial unique --top-module pk_tb_top
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7 +verilator+error+limit+1000

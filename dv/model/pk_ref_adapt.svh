@@ -214,11 +214,10 @@
       s.tail_sat = sat_any;
     endfunction
 
-    // The state update may finish as late as fin, so the count follows at fin and stays within the
-    // 8 cycles of every cycle the update can take
+    // The saturation of symbol k counts in the last cycle of its window
     function void tail_count();
       foreach (syms[i]) begin
-        if (syms[i].windowed && syms[i].tail_sat && syms[i].t_new + T_FIN == cyc) begin
+        if (syms[i].windowed && syms[i].tail_sat && syms[i].t_bound == cyc) begin
           cnt_inc[CNT_SAT_TAIL]++;
           ev_set[EV_SAT] = 1;
         end
@@ -368,6 +367,12 @@
         if (verbose > 0) $display("[model] cyc %0d proposal of %0d projected", cyc, prop_k);
         return;
       end
+      // A keeps its poles and takes the other words of the proposal
+      pb[W_P1] = bank_a[W_P1];
+      pb[W_P2] = bank_a[W_P2];
+      pb[W_A1] = bank_a[W_A1];
+      pb[W_A2] = bank_a[W_A2];
+      bank_a = pb;
       cnt_inc[CNT_REJECT]++;
       n_reject++;
       last_reject_k = bound_k;

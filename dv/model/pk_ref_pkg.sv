@@ -276,6 +276,7 @@ package pk_ref_pkg;
       a1 = b[W_A1];
       if (labs(a1) * r >= r2 + a2 * (64'sd1 <<< 22)) begin
         longint mag = r + ((a2 * inv) >>> 22) - 2;
+        if (mag < 0) mag = 0;
         a1 = (a1 < 0) ? -mag : mag;
       end
       b[W_A1] = int'(a1);
