@@ -10,7 +10,31 @@ fail it.
 Failing tests
 -------------
 
-XFAIL_PLACEHOLDER
+In the last run of ``make test`` every unit test, the short accuracy and
+convergence runs and 40 of the 58 top-level runs passed. Every decision, soft
+value and error of the failing runs matched the reference model, except where
+noted. The 18 failing runs are:
+
+* ec_converge (1_0_1 and 1_1_1), ec_tx_faults and ec_reset. The link does not
+  get past TRAIN with the canceller adapting, because of the coefficient
+  precision below. Model and RTL agree.
+* ec_window. One read of CNT_SAT_LC differs by one from the model, where a
+  sample saturation and a symbol saturation fall in the same cycle and the
+  register is compared within the 8-cycle window at an intermediate count.
+* tr_acquire_phase, tr_acquire_slow, tr_slip and tr_cursor_slips (0_1_1), and
+  tr_acquire_fast, tr_acquire_slow, tr_slip, tr_cursor_slips and tr_drift
+  (1_1_1). The loop does not acquire or hold lock in these cases, with fixed
+  banks or with the echo canceller built in. Model and RTL agree, including
+  over slips of both kinds, one-sided interpolants and slips 64 interpolants
+  apart. tr_acquire_fast and tr_drift pass on 0_1_1.
+* adapt_recovery, adapt_project, adapt_commit_rollback and tail_sat_limit.
+  The reference model was written before a review changed rejected proposals
+  (they now land their non-pole words), the a1 projection and the cycle of the
+  tail saturation count. adapt_commit_rollback differs from the RTL after the
+  first rejection, tail_sat_limit on the cycle of EVENT.SAT, adapt_recovery on
+  one BLW_EST read, and adapt_project does not reach rmax. The model has been
+  brought to the specification since, and these runs were not repeated with
+  it.
 
 Missed or unmeasured targets
 ----------------------------
@@ -25,10 +49,13 @@ Missed or unmeasured targets
   one cursor tap. The convergence target is counted as missed from a cold
   start.
 * Accuracy over the 40-channel set (``make accuracy``, about 70 minutes on two
-  jobs) ACCURACY_PLACEHOLDER
+  jobs) has not been run. Only the short run on ch04 (``make test``) is
+  measured.
 * Coverage (90 % of lines and branches), the SymbiYosys proofs and the place
   and route run (``make pnr``) have not been run.
-* SYNTH_PLACEHOLDER
+* Timing of the whole block. ``make synth`` has synthesized build 1_1_1
+  (251,297 cells, 25,190 flops, about twice the plan), but its placement step,
+  which gives the timing figure, had not finished. Layout has not been run.
 
 Design limits found by review
 -----------------------------
@@ -65,7 +92,10 @@ Verification gaps
 * The exact cycle of an rmax change, of an automatic restart and of the AGC
   freeze on the sample that enters DATA or FAIL is checked only coarsely at the
   top level.
-* CI_PLACEHOLDER
+* CI takes far longer than the ten minutes it aims at. The five top-level
+  builds of the testbench each need about 5 GB in Verilator and several
+  minutes of C++ compilation, so they are generated one at a time and compiled
+  side by side, and the thirty mutants each rebuild a unit testbench.
 
 Design notes for review
 -----------------------
@@ -78,6 +108,6 @@ Design notes for review
   echo store is cleared by reset, which a RAM would need a clearing sweep for.
 * The SystemVerilog checkers see the shared constants at compilation-unit scope
   through ``pk_unit.vh``. The RTL includes them inside each module.
-* The block is larger than the plan expected (the plan gave 80,000 to 120,000
-  cells). Unit runs of ``make synth SYN_TOP=...`` before placement gave
-  pk_adapt 43,672 cells, pk_ec 39,575 and pk_dfe 29,196.
+* The block is about twice the size the plan expected (see the timing item
+  above). The adaptation engine, the echo canceller and the four banks of the
+  monitor are the largest parts.

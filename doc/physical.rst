@@ -86,4 +86,27 @@ syn/constraint.sdc holds the constraints, in ps and fF.
 Results
 -------
 
-RESULTS_PLACEHOLDER
+The whole block in build 1_1_1 went through the synthesis step of ``make
+synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - build
+     - cells after synthesis
+     - flops
+   * - make synth
+     - 1_1_1
+     - 251,297
+     - 25,190
+
+This is about twice the 80,000 to 120,000 cells and 12,000 flops of the plan.
+The largest units are the adaptation engine, the echo canceller with its
+192-word store, the DFE with its tail sections and the bank manager with its
+four banks.
+
+The placement step of that run had not finished when these notes were
+written, so the block has no timing figure yet, and neither ``make pnr`` nor a
+unit-by-unit layout has been run. Past 40,000 cells layout has to run unit by
+unit (``SYN_TOP``), from the same configuration and constraints.

@@ -422,13 +422,13 @@ draws lines of a unit's RTL with ``shuf`` on a fixed seed, and
 copy of the tree and runs the row's test. A build error or a time-out is
 counted as not run, never as a kill.
 
-Each unit gets three of the thirty rows. Eighteen rows were drawn for the
-first six units, nine in control logic and nine in data paths. The tail
-sections drew theirs (M20 to M22, two in control logic and one in a data path)
-when their unit test first passed. The echo canceller, timing recovery and
-adaptation engine draw their nine rows when their own tests first pass. One register row (M09, an
-``always @(*)`` sensitivity list) left the table because it did not build,
-and its replacement was drawn by the same script.
+Each of the ten units has three of the thirty rows, fifteen in control logic
+and fifteen in data paths. The rows of the tail sections (M20 to M22),
+adaptation engine (M23 to M25), timing recovery (M26 to M28) and echo
+canceller (M29 to M31) were drawn when each unit's own test first passed. One
+register row (M09, an ``always @(*)`` sensitivity list) left the table because
+it did not build, and the tail rows were drawn again after the sections moved
+to a shared multiplier, because their old lines were gone.
 
 Results
 -------

@@ -96,7 +96,19 @@ Each figure below was measured by the make target named, on the state of this
 release. A requirement without a figure here was not measured (see
 `doc/known_issues.rst`).
 
-RESULTS_TABLE
+| figure | measured | requirement | target |
+|---|---|---|---|
+| latency, every decision of every top-level run | 48 + 16 K cycles after the cursor basepoint in all five builds, including runs with slips | at most 48 + 16 K, one constant | `make test` (test_top) |
+| decisions, soft values and errors against the reference model | 40 of 58 top-level runs pass; the 18 failing runs are listed in `doc/known_issues.rst` | bit-exact | `make test` (test_top) |
+| accuracy, short run on ch04 | 31.05 dB against 30.96 dB for the float64 model, bit-exact | within 0.5 dB on 36 of 40 channels | `make test` (test_accuracy_short) |
+| accuracy over the 40-channel set | not run | within 0.5 dB on 36 of 40 channels | `make accuracy` |
+| convergence, short run on ch33 from a warm start | lock at symbol 4,691, as the float64 model | | `make test` (test_convergence_short) |
+| convergence on ch33 at 24 dB | CONVERGENCE_FIGURE | within 150,000 symbols from reset | `make convergence` |
+| unit tests | FFE 1,301; DFE and tails 44,025 per build; adaptation 264,097, 257,509 and 262,009; echo canceller 1,088,707 and 39; timing recovery 16; line conditioner 487,997; monitor 52; registers 22 per build; sequencer 14,552,306 checks; 0 failed | | `make test` |
+| mutants | MUTANT_FIGURE | 30 drawn, at most 2 waived | `make mutants` |
+| size after synthesis, build 1_1_1 | 251,297 cells, 25,190 flops | | `make synth` |
+| setup and hold slack | not measured, the placement step had not finished | no negative slack | `make synth` |
+| CI run (`bash .ci/run`) | CI_FIGURE | aims at 10 minutes | `.ci/run` |
 
 ## Documents
 
