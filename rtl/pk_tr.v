@@ -28,9 +28,9 @@ module pk_tr (
   input wire clk;
   input wire rst_n;
   input wire dp_restart;
-  input wire [4:0] cfg_cursor;
+  input wire [PK_CURSOR_W-1:0] cfg_cursor;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [31:0] cfg_tr;  // reserved bits unused
+  input wire [PK_REG_W-1:0] cfg_tr;  // reserved bits unused
   /* verilator lint_on UNUSEDSIGNAL */
   input wire lc_valid;
   input wire [PK_SMP_W-1:0] lc_sample;
@@ -43,7 +43,7 @@ module pk_tr (
   output reg tr_sym_pre;
   output reg tr_sym_fin;
   output reg [PK_NUM_W-1:0] tr_sym_num;
-  output wire [31:0] tr_status;
+  output wire [PK_REG_W-1:0] tr_status;
   output wire tr_slip_evt;
   output wire tr_sat_evt;
 

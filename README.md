@@ -103,7 +103,7 @@ release. A requirement without a figure here was not measured (see
 | accuracy, short run on ch04 | 31.05 dB against 30.96 dB for the float64 model, bit-exact | within 0.5 dB on 36 of 40 channels | `make test` (test_accuracy_short) |
 | accuracy over the 40-channel set | not run | within 0.5 dB on 36 of 40 channels | `make accuracy` |
 | convergence, short run on ch33 from a warm start | lock at symbol 4,691, as the float64 model | | `make test` (test_convergence_short) |
-| convergence on ch33 at 24 dB | CONVERGENCE_FIGURE | within 150,000 symbols from reset | `make convergence` |
+| convergence on ch33 at the noise where the float64 model reaches 24 dB | lock at symbol 16,987 after reset from a warm start (float64 model 16,979), SNR 23.92 dB, bit-exact; from a single cursor tap the long channels do not converge | within 150,000 symbols from reset | `make convergence` |
 | unit tests | FFE 1,301; DFE and tails 44,025 per build; adaptation 264,097, 257,509 and 262,009; echo canceller 1,088,707 and 39; timing recovery 16; line conditioner 487,997; monitor 52; registers 22 per build; sequencer 14,552,306 checks; 0 failed | | `make test` |
 | mutants | MUTANT_FIGURE | 30 drawn, at most 2 waived | `make mutants` |
 | size after synthesis, build 1_1_1 | 251,297 cells, 25,190 flops | | `make synth` |
