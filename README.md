@@ -49,8 +49,8 @@ APB4 ◄─► pk_regs (shadow bank S) ◄─► pk_mon (banks A, P, C, G) ─�
   data, with budgets in clock cycles, MSE and SNR estimation, lock with
   hysteresis and masked sticky alarm causes.
 - APB4 slave with zero wait states, the register map of the specification and
-  a C header in `sw/include/pk_dfe_regs.h`. Every output port comes from a
-  flop.
+  a C header in `sw/include/pk_dfe_regs.h`. The decision ports, lock and alarm
+  come straight from flops.
 
 The shipped builds, named EC_ENABLE, TR_ENABLE and BIQUAD_ENABLE, are
 `0_0_1`, `0_0_0`, `1_0_1`, `0_1_1` and `1_1_1`. `doc/known_issues.rst` lists
