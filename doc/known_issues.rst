@@ -10,13 +10,10 @@ fail it.
 Failing tests
 -------------
 
-In the last full run of ``make test`` every unit test, the short accuracy and
-convergence runs and 40 of the 58 top-level runs passed. The reference model
-then still had the rules of rejected proposals and of the tail saturation
-count from before a review, and the four adaptation runs below were repeated
-one by one after it was brought to the specification. Every decision, soft
-value and error of the failing runs matches the model. The 18 failing runs
-are:
+In the last run of ``bash .ci/run`` every unit test, the short accuracy and
+convergence runs and 40 of the 58 top-level runs passed, and all thirty mutants
+were killed. Every decision, soft value and error of the 18 failing runs
+matches the reference model. They are:
 
 * ec_converge (1_0_1 and 1_1_1), ec_tx_faults and ec_reset. The link does not
   get past TRAIN with the canceller adapting, because of the coefficient

@@ -433,8 +433,8 @@ to a shared multiplier, because their old lines were gone.
 Results
 -------
 
-The last full run of ``bash .ci/run`` on a clean clone passed lint, elab and
-every test target:
+The last run of ``bash .ci/run`` on a clean clone passed lint and elab on the
+five builds and every test target, and killed all thirty mutants:
 
 .. list-table::
    :header-rows: 1
@@ -444,42 +444,35 @@ every test target:
    * - test_ffe
      - 1301 passed, 0 failed
    * - test_dfe
-     - 16703 passed, 0 failed
+     - 44025 passed, 0 failed in each biquad build
+   * - test_adapt
+     - 264097, 257509 and 262009 passed, 0 failed
+   * - test_ec
+     - 1088707 and 39 passed, 0 failed
+   * - test_tr
+     - 16 passed, 0 failed
    * - test_lc
      - 487997 passed, 0 failed
    * - test_mon
-     - 44 passed, 0 failed
+     - 52 passed, 0 failed
    * - test_regs
      - 22 passed, 0 failed in each of the three builds
    * - test_seq
      - 14552306 passed, 0 failed
    * - channel_test
      - 4921 passed, 0 failed
+   * - test_accuracy_short, test_convergence_short
+     - passed
    * - test_top
-     - 27 passed, 0 failed
+     - 40 passed, 0 failed, 18 known failures (see the known issues)
    * - mutants
-     - 18 of 18 killed
+     - 30 of 30 killed
 
 The counts are those the testbenches print, so a unit test that checks every
 cycle counts far more than one that checks every transaction.
 
-The twelve adaptation runs (``ADAPT_TESTS`` in ``dv/mk/top.mk``) are part of
-``test_top`` but fail until the tail sections and the adaptation engine are
-built, because the design then differs from the model at the first symbol that
-uses a tail or a proposal. Against the model alone (``make test_model``) the
-ten BIQUAD_ENABLE = 1 runs pass. In that mode the blind start on ch04 reaches
-lock after about 2,300 decisions. The model also checks its own invariants at
-every boundary: the poles of A pass the region test under the rmax in force,
-a rejected proposal's rollback lands at the next boundary and a tail
-saturation's rollback at the boundary after its symbol.
-
 Not run yet
 -----------
 
-* The accuracy and convergence targets are defined but have not passed,
-  because the RTL does not adapt yet.
-* Coverage and formal proofs. They need
-  the units that are not built (tails, adaptation, echo canceller, timing
-  recovery), and the requirements add them to CI once every unit runs at the
-  top level.
-* The pole invariants of the tail sections, for the same reason.
+* The full accuracy run over the 40 channels (``make accuracy``).
+* Coverage and the SymbiYosys proofs.

@@ -105,10 +105,10 @@ release. A requirement without a figure here was not measured (see
 | convergence, short run on ch33 from a warm start | lock at symbol 4,691, as the float64 model | | `make test` (test_convergence_short) |
 | convergence on ch33 at the noise where the float64 model reaches 24 dB | lock at symbol 16,987 after reset from a warm start (float64 model 16,979), SNR 23.92 dB, bit-exact; from a single cursor tap the long channels do not converge | within 150,000 symbols from reset | `make convergence` |
 | unit tests | FFE 1,301; DFE and tails 44,025 per build; adaptation 264,097, 257,509 and 262,009; echo canceller 1,088,707 and 39; timing recovery 16; line conditioner 487,997; monitor 52; registers 22 per build; sequencer 14,552,306 checks; 0 failed | | `make test` |
-| mutants | 30 rows, 15 in control logic and 15 in data paths; M20 to M31 (tails, adaptation, timing recovery, echo canceller) each killed by its unit test when drawn | 30 drawn, at most 2 waived | `make mutants` |
+| mutants | 30 of 30 killed (15 in control logic, 15 in data paths), none waived | 30 drawn, at most 2 waived | `make mutants` |
 | size after synthesis, build 1_1_1 | 251,297 cells, 25,190 flops | | `make synth` |
 | setup and hold slack | not measured, the placement step had not finished | no negative slack | `make synth` |
-| `make test` on this 8-core machine while other work ran | 30 minutes wall-clock, 137 CPU minutes, most of it the C++ compilation of the five top-level builds | CI aims at 10 minutes | `make -k -j8 test` |
+| CI run (`bash .ci/run`) on a clean clone on this 8-core machine while other work ran | 37 minutes wall-clock, 187 CPU minutes, most of it the C++ compilation of the five top-level builds | aims at 10 minutes | `.ci/run` |
 
 ## Documents
 
