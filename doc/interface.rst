@@ -176,7 +176,7 @@ class, and sets EVENT.SAT.
      - residual conversion
      - CNT_SAT_EC
    * - echo coefficient h
-     - S16F15
+     - S24F23
      - coefficient update
      - CNT_SAT_EC
    * - AGC gain integrator
@@ -625,8 +625,11 @@ Echo canceller
 Without the echo canceller (EC_ENABLE = 0) the residual is r = x * 8, the ADC
 sample moved to S16F14, one register later.
 
-With it, the canceller holds 192 coefficients h[p][j], S16F15, 96 taps j for
-each T/2 phase p. ADC samples are numbered m = 0, 1, ... from the first sample
+With it, the canceller holds 192 coefficients h[p][j], S24F23, 96 taps j for
+each T/2 phase p. The estimate uses the upper 16 bits of each coefficient, and
+the lower 8 bits let the small steps of the last gear average out. Without
+them every update would move each tap by at least 2^-15, which leaves a
+residual echo noise that stops training on long lines. ADC samples are numbered m = 0, 1, ... from the first sample
 after reset or restart, and transmit symbols i = 0, 1, ... in the same way,
 both counting the missing ones that the strobe supervisor inserts. Sample m
 has phase p = m mod 2. We write a_m for the cycle of the ADC strobe of sample m
@@ -638,8 +641,9 @@ b_i <= a_m - 2. The estimate and residual of sample m are
     echo_m = sum_{j=0..95} v_m[j] * t(i_m - j)                  (S26F15, exact)
     r_m    = sat(x_m * 8 - floor(echo_m / 2), 16)               (S16F14)
 
-where v_m[j] is tap j of phase p as it stands right after the update of sample
-m - 2 has landed on it (see "Update" below). Samples 0 and 1 have no earlier
+where v_m[j] = floor(h[p][j] / 2^8) (S16F15), taken from tap j of phase p as it
+stands right after the update of sample m - 2 has landed on it (see "Update"
+below). Samples 0 and 1 have no earlier
 sample of their phase, so echo_0 = echo_1 = 0. A missing ADC sample has
 r_m = 0, makes no update and does not saturate.
 
@@ -655,9 +659,10 @@ Update
 
 When sample m is updated, every tap of its phase changes by sign-error LMS:
 
-    h[p][j] = sat(h[p][j] + sgn(r_m) * sgn(t(i_m - j)) * 2^(15 - s), 16)
+    h[p][j] = sat(h[p][j] + sgn(r_m) * sgn(t(i_m - j)) * 2^(15 - s), 24)
 
-with sgn(0) = 0 and s the step shift of the gear of sample m. The taps are
+with sgn(0) = 0 and s the step shift of the gear of sample m, so a tap moves by
+2^-(s + 8) and s = 0 to 15 gives steps from 2^-8 to 2^-23. The taps are
 updated six at a time. The update of taps 6q to 6q + 5 (q = 0..15) lands at
 the clock edge that ends cycle a_m + 2 + q, and v_{m+2}[j] is the value of the
 tap right after that edge. The two phases alternate, so the store serves six
@@ -695,7 +700,7 @@ taps saturates. The count is made at the edge that ends cycle a_m + 18.
 Coefficient access
 ^^^^^^^^^^^^^^^^^^
 
-EC_COEF maps h[p][j] to 0x400 + 4 (96 p + j). A write takes pwdata[15:0], is
+EC_COEF maps h[p][j] to 0x400 + 4 (96 p + j). A write takes pwdata[23:0], is
 held pending and lands at a transmit boundary. Boundary i is the clock edge
 that ends cycle b_i + 1, at which symbol i enters the canceller. A write whose
 access phase is cycle t lands at the edge that ends the first cycle u > t that
@@ -1544,7 +1549,7 @@ ignore writes.
      - EC_CFG
      - RW
      - 0
-     - [0] ADAPT_EN, [1] FREEZE, [7:4] SH0, [11:8] SH1, [15:12] SH2 (step shifts), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
+     - [0] ADAPT_EN, [1] FREEZE, [7:4] SH0, [11:8] SH1, [15:12] SH2 (step 2^-(SH + 8)), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
    * - 0x0C0
      - TR_CFG
      - RW
@@ -1584,7 +1589,7 @@ ignore writes.
      - EC_COEF
      - RW
      - 0
-     - echo coefficient h[p][j] at 0x400 + 4 (96 p + j), [15:0], read sign-extended to 32 bits, EC_ENABLE = 1 only
+     - echo coefficient h[p][j] at 0x400 + 4 (96 p + j), [23:0], read sign-extended to 32 bits, EC_ENABLE = 1 only
 
 Status values follow their events within 8 cycles: MSE, SNR, GOOD_MSE,
 BLW_EST, AGC_GAIN, the counters, the alarm causes, the EVENT bits and the
