@@ -1073,8 +1073,9 @@ E = W * 2^8 + x with x in 0..255 (S32F30). The update of a pole with factor h is
     E = sat(W * 2^8 + x + rnd(e * h * 2^10, sh), 32)
 
 and the proposed word is floor(E / 2^8), with x = E mod 2^8 kept aside. After a
-boundary at which A takes the proposal, each pole's x is that of the proposal,
-except that a pole whose word the projection changed gets x = 0. The other
+boundary at which A takes the proposed poles, as proposed or projected, each
+pole's x is that of the proposal, except that a pole whose word the projection
+changed gets x = 0. The other
 poles keep their sub-LSB steps while one rides the boundary. After a boundary
 at which a rollback, a commit or an rmax change lands, x is zero. Otherwise x
 is kept. Restart and reset clear x.
