@@ -9,6 +9,7 @@ TOP_TB := dv/model/pk_ref_pkg.sv dv/tb/pk_apb_bfm.sv dv/tb/pk_tx_bfm.sv dv/tb/pk
 TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/model/*.svh) dv/tb/pk_tb_lib.svh $(wildcard dv/tests/*.sv) \
 	dv/mk/top.mk
 TOP_JOBS ?= 2
+VERILATE_LOCK ?= $(TOP_BUILD)/verilate.lock
 TOP_VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	-j $(TOP_JOBS) --output-split 10000 --output-split-cfuncs 1000 \
 	+incdir+rtl/include +incdir+dv/tb +incdir+dv/tests +incdir+dv/model \
@@ -72,7 +73,7 @@ $(TOP_BUILD)/b%/Vpk_tb_top: $(TOP_RTL_DEPS) $(TOP_TB_DEPS) $(TOP_CHK)
 	@mkdir -p $(TOP_BUILD)/b$*
 	@b=$*; ec=$${b%%_*}; rest=$${b#*_}; tr=$${rest%%_*}; bq=$${rest#*_}; \
 	echo "verilate top EC_ENABLE=$$ec TR_ENABLE=$$tr BIQUAD_ENABLE=$$bq"; \
-	{ flock $(TOP_BUILD)/verilate.lock verilator $(filter-out --binary,$(TOP_VFLAGS)) --cc --exe --main \
+	{ flock $(VERILATE_LOCK) verilator $(filter-out --binary,$(TOP_VFLAGS)) --cc --exe --main \
 	    +define+PK_EC_ENABLE=$$ec +define+PK_TR_ENABLE=$$tr +define+PK_BIQUAD_ENABLE=$$bq \
 	    -Mdir $(TOP_BUILD)/b$* -o Vpk_tb_top $(TOP_TB) $(TOP_RTL_ARGS) $(TOP_CHK) \
 	  && $(MAKE) --no-print-directory -C $(TOP_BUILD)/b$* -f Vpk_tb_top.mk -j $(TOP_JOBS) \
