@@ -12,6 +12,15 @@ JOBS ?= 2
 RTL_F ?= rtl/pk_dfe.f
 INC := +incdir+rtl/include
 
+# Compiler cache for the C++ of every Verilator build, shared with the mutant copies. The
+# Verilator runtime and unchanged generated files are then compiled once per tree.
+ifneq ($(shell command -v ccache),)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_SLOPPINESS ?= pch_defines,time_macros
+OBJCACHE ?= ccache
+export CCACHE_DIR CCACHE_SLOPPINESS OBJCACHE
+endif
+
 # Shipped builds: EC_ENABLE, TR_ENABLE, BIQUAD_ENABLE
 BUILDS := 0_0_1 0_0_0 1_0_1 0_1_1 1_1_1
 
@@ -51,6 +60,17 @@ clean:
 	rm -rf $(BUILD)
 
 # MUTANTS
-.PHONY: mutants
-mutants:
-	@BUILD=$(BUILD) dv/mutants/run.sh
+# Every row is its own target, so the copies fill the jobs that the other builds leave free.
+# They run at a lower priority to keep the top-level builds and runs ahead of them.
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_IDS := $(shell awk -F'\t' 'NF >= 8 && $$1 != "id" && $$1 !~ /^\#/ {print $$1}' \
+	dv/mutants/mutants.tsv)
+
+.PHONY: mutants mutant_force
+mutant_force:
+
+$(MUTANT_DIR)/%.res: mutant_force
+	@BUILD=$(BUILD) nice -n 5 dv/mutants/run.sh --one $* $@
+
+mutants: $(patsubst %,$(MUTANT_DIR)/%.res,$(MUTANT_IDS))
+	@dv/mutants/run.sh --summary $^

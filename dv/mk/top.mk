@@ -10,14 +10,18 @@ TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/model/*.svh) dv/tb/pk_tb_lib.svh $(wildca
 	dv/mk/top.mk
 TOP_JOBS ?= 2
 VERILATE_LOCK ?= $(TOP_BUILD)/verilate.lock
+VERILATE_SLOTS ?= 2
+VERILATE_MEM_KB ?= 7000000
+TOP_OPT ?= -O1
+TOP_BIG_CPP_KB ?= 4000
 TOP_VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	-j $(TOP_JOBS) --output-split 10000 --output-split-cfuncs 1000 \
 	+incdir+rtl/include +incdir+dv/tb +incdir+dv/tests +incdir+dv/model \
 	--x-assign unique --x-initial unique --top-module pk_tb_top
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7 +verilator+error+limit+1000
 
-# Builds are named EC_ENABLE_TR_ENABLE_BIQUAD_ENABLE
-TOP_CONFIGS := 0_0_1 0_0_0 1_0_1 0_1_1 1_1_1
+# Builds are named EC_ENABLE_TR_ENABLE_BIQUAD_ENABLE, and those with the longest runs start first
+TOP_CONFIGS := 0_0_1 0_1_1 1_1_1 1_0_1 0_0_0
 
 # test name, build, seed
 TOP_TESTS := \
@@ -66,20 +70,43 @@ TEST_TARGETS += test_top
 top_bin = $(TOP_BUILD)/b$(1)/Vpk_tb_top
 
 # The defines select the build, so every configuration has its own object folder and a
-# change of the RTL or the testbench rebuilds each configuration once. Verilator itself
-# needs about 5 GB for this testbench, so the C++ generation of the builds takes turns
-# under a lock and only the C++ compilation runs side by side.
+# change of the RTL or the testbench rebuilds each configuration once.
+#
+# Verilator needs about 5 GB for this testbench, so at most VERILATE_SLOTS generation steps
+# run at once over all trees that share VERILATE_LOCK, and a second one starts only while
+# VERILATE_MEM_KB is free.
+top_locks = $(VERILATE_LOCK) $(wordlist 2,$(VERILATE_SLOTS),$(patsubst %,$(VERILATE_LOCK).%,1 2 3 4 5 6 7))
+
+# The test tasks are inlined into one coroutine of about 18 MB of C++, which takes gcc over ten
+# minutes at -O1 and under two at -O0. Generated files above TOP_BIG_CPP_KB are therefore
+# compiled at -O0, with the plain header because the precompiled one is built at TOP_OPT.
 $(TOP_BUILD)/b%/Vpk_tb_top: $(TOP_RTL_DEPS) $(TOP_TB_DEPS) $(TOP_CHK)
 	@mkdir -p $(TOP_BUILD)/b$*
-	@b=$*; ec=$${b%%_*}; rest=$${b#*_}; tr=$${rest%%_*}; bq=$${rest#*_}; \
+	@b=$*; ec=$${b%%_*}; rest=$${b#*_}; tr=$${rest%%_*}; bq=$${rest#*_}; dir=$(TOP_BUILD)/b$*; \
 	echo "verilate top EC_ENABLE=$$ec TR_ENABLE=$$tr BIQUAD_ENABLE=$$bq"; \
-	{ flock $(VERILATE_LOCK) verilator $(filter-out --binary,$(TOP_VFLAGS)) --cc --exe --main \
-	    +define+PK_EC_ENABLE=$$ec +define+PK_TR_ENABLE=$$tr +define+PK_BIQUAD_ENABLE=$$bq \
-	    -Mdir $(TOP_BUILD)/b$* -o Vpk_tb_top $(TOP_TB) $(TOP_RTL_ARGS) $(TOP_CHK) \
-	  && $(MAKE) --no-print-directory -C $(TOP_BUILD)/b$* -f Vpk_tb_top.mk -j $(TOP_JOBS) \
-	       OPT_FAST=-O1; } \
-	  > $(TOP_BUILD)/b$*.build.log 2>&1 \
-	  || { tail -40 $(TOP_BUILD)/b$*.build.log; rm -f $@; exit 1; }
+	{ rc=200; \
+	  while [ $$rc -eq 200 ]; do \
+	    for lock in $(top_locks); do \
+	      if [ $$lock != $(VERILATE_LOCK) ] && \
+	         [ $$(awk '/^MemAvailable/ {print $$2}' /proc/meminfo) -lt $(VERILATE_MEM_KB) ]; then continue; fi; \
+	      flock -n -E 200 $$lock verilator $(filter-out --binary,$(TOP_VFLAGS)) --cc --exe --main \
+	        +define+PK_EC_ENABLE=$$ec +define+PK_TR_ENABLE=$$tr +define+PK_BIQUAD_ENABLE=$$bq \
+	        -Mdir $$dir -o Vpk_tb_top $(TOP_TB) $(TOP_RTL_ARGS) $(TOP_CHK); \
+	      rc=$$?; [ $$rc -eq 200 ] || break; \
+	    done; \
+	    [ $$rc -ne 200 ] || sleep 2; \
+	  done; \
+	  [ $$rc -eq 0 ] \
+	  && { echo "OPT_FAST := $(TOP_OPT)"; \
+	       for f in $$(sed -n 's/^  \(.*\) \\$$/\1/p' $$dir/Vpk_tb_top_classes.mk); do \
+	         [ -f $$dir/$$f.cpp ] && [ $$(du -k $$dir/$$f.cpp | cut -f1) -gt $(TOP_BIG_CPP_KB) ] || continue; \
+	         case $$f in *Slow*) continue;; esac; \
+	         echo "$$f.o: private OPT_FAST := -O0"; \
+	         echo "$$f.o: private VK_PCH_I_FAST := -include Vpk_tb_top__pch.h"; \
+	       done; } > $$dir/top_opt.mk \
+	  && $(MAKE) --no-print-directory -C $$dir -f Vpk_tb_top.mk -f top_opt.mk -j $(TOP_JOBS); } \
+	  > $$dir.build.log 2>&1 \
+	  || { tail -40 $$dir.build.log; rm -f $@; exit 1; }
 
 top_build: $(foreach c,$(TOP_CONFIGS),$(call top_bin,$(c)))
 

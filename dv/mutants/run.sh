@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Applies each mutant of mutants.tsv to a copy of the tree and runs its test; a mutant must fail it.
 # Usage: dv/mutants/run.sh [ID...]   (MUTANT_JOBS copies run at once)
+#        dv/mutants/run.sh --one ID RESULT   (one row, as make mutants runs them)
+#        dv/mutants/run.sh --summary RESULT...
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -29,7 +31,9 @@ lines = open(path).read().split("\n")
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
-  (cd "$copy" && timeout 900 make --no-print-directory JOBS=1 "$test" > "$root/$log" 2>&1)
+  # The copy builds on its own, whatever flags the calling make was given
+  (cd "$copy" && timeout 900 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    make --no-print-directory JOBS=1 "$test" > "$root/$log" 2>&1)
   status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id $unit $kind SURVIVED ($test)"
@@ -43,21 +47,53 @@ PY
   rm -rf "$copy"
 }
 
+summary() {
+  local killed total
+  sort "$@"
+  killed=$(cat "$@" | grep -c " killed ")
+  total=$(cat "$@" | grep -c .)
+  echo "mutants: $killed killed of $total"
+  [ "$killed" -eq "$total" ] && [ "$total" -gt 0 ]
+}
+
+rows() {
+  while IFS=$'\t' read -r id unit kind file line old new test; do
+    [ "$id" = id ] && continue
+    [[ "$id" == \#* ]] && continue
+    [ $# -gt 0 ] && [[ " $* " != *" $id "* ]] && continue
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$file" "$line" "$old" \
+      "$new" "$test"
+  done < dv/mutants/mutants.tsv
+}
+
+# ONE ROW
+if [ "${1:-}" = --one ]; then
+  id=$2 result=$3
+  row=$(rows "$id")
+  [ -n "$row" ] || { echo "$id: no such mutant"; exit 1; }
+  IFS=$'\t' read -r id unit kind file line old new test <<< "$row"
+  run_one "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" "$test" > "$result.tmp"
+  mv "$result.tmp" "$result"
+  cat "$result"
+  exit 0
+fi
+
+# SUMMARY
+if [ "${1:-}" = --summary ]; then
+  shift
+  summary "$@"
+  exit
+fi
+
+# ALL ROWS
 results=$work/results.txt
 : > "$results"
 while IFS=$'\t' read -r id unit kind file line old new test; do
-  [ "$id" = id ] && continue
-  [[ "$id" == \#* ]] && continue
-  [ $# -gt 0 ] && [[ " $* " != *" $id "* ]] && continue
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
   run_one "$id" "$unit" "$kind" "$file" "$line" "$old" "$new" "$test" >> "$results" &
-done < dv/mutants/mutants.tsv
+done < <(rows "$@")
 wait
 
-sort "$results"
-killed=$(grep -c " killed " "$results")
-total=$(grep -c . "$results")
-echo "mutants: $killed killed of $total"
-[ "$killed" -eq "$total" ] && [ "$total" -gt 0 ]
+summary "$results"
