@@ -15,22 +15,24 @@ target_args = +CHANNEL=$$1 +SIGMA=$$2 +SEED=$$3 +TRAIN_LEN=$$4 +SYMBOLS=$$5 +WIN
 
 TEST_TARGETS += test_accuracy_short test_convergence_short
 
-# All 40 channels, two runs at a time
+# All 40 channels, ACCURACY_JOBS runs at a time
+ACCURACY_JOBS ?= 2
+
 accuracy: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD)/accuracy; \
 	grep -v '^//' $(ADAPT_CASES)/accuracy.txt | $(TARGET_COLUMNS) | \
-	xargs -P 2 -L 1 sh -c 'timeout 10800 $(TARGET_BIN) +TEST=accuracy $(target_args) \
+	xargs -P $(ACCURACY_JOBS) -L 1 sh -c 'timeout 10800 $(TARGET_BIN) +TEST=accuracy $(target_args) \
 	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/accuracy/$$1.log 2>&1; \
 	  echo "$$1 finished, status $$?"' run; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy.txt $(TARGET_BUILD)/accuracy
 
-# The worst channel at the noise level where the float model reaches 24 dB, run on until lock or
-# 150,000 symbols after reset
+# The worst channel at the noise level where the float model reaches 24 dB, from a cold start
+# (one cursor tap, reset AGC gain), run on until lock or 150,000 symbols after reset
 convergence: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | $(TARGET_COLUMNS)); \
 	timeout 10800 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 \
-	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence.log 2>&1; \
+	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence.log 2>&1; \
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence.txt $(TARGET_BUILD)/convergence.log
 
 # CI: one light channel with a short SNR window
