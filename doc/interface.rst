@@ -1094,7 +1094,7 @@ of symbol k:
    * - IDLE, AGC, FAIL
      - none
    * - BLIND, SYNC
-     - FFE and DFE, only when ADAPT_CFG.BLIND is set
+     - FFE and DFE, only when ADAPT_CFG.BLIND is set, and the FFE alone when ADAPT_CFG.DFE_HOLD is also set
    * - TRAIN
      - FFE and DFE, gains once t >= 64 * ADAPT_CFG.GAIN_START, poles once t >= 64 * ADAPT_CFG.POLE_START, where t is the number of decisions made in TRAIN before symbol k
    * - DATA
@@ -1135,17 +1135,51 @@ L0, L1, L2 the lengths of GEAR_LEN. Symbol k uses gear 0 while c < 64 L0,
 gear 1 while c < 64 (L0 + L1), gear 2 while c < 64 (L0 + L1 + L2) and gear 3
 after that. A length of zero skips its gear.
 
+With ADAPT_CFG.GEAR_TRAIN set, c counts only the decisions made in TRAIN and
+DATA. BLIND and SYNC then run in gear 0, and TRAIN starts in gear 0 however
+long the blind start took.
+
 Start-up
 ^^^^^^^^
 
-Software programs the configuration and an initial bank (usually a single FFE
-tap of one at the cursor) by a commit during restart, then clears
-CTRL.RESTART. The AGC sets the level, BLIND adapts the FFE and DFE on
-two-level decisions while the far end sends its two-level PRBS, SYNC locks the
-PRBS generator, TRAIN adds the tail gains and then the poles at their start
-counts, and the sequencer hands over to PAM-8 decisions when the MSE falls
-below THR_HANDOVER. With ADAPT_CFG.TRACK set the engine keeps tracking in
-DATA.
+Software programs the configuration and an initial bank (a single FFE tap of
+one at the cursor, or a bank saved from an earlier link) by a commit during
+restart, then clears CTRL.RESTART. The AGC sets the level, BLIND adapts the
+equalizer on two-level decisions while the far end sends its two-level PRBS,
+SYNC locks the PRBS generator, TRAIN adds the tail gains and then the poles at
+their start counts, and the sequencer hands over to PAM-8 decisions when the
+MSE falls below THR_HANDOVER. With ADAPT_CFG.TRACK set the engine keeps
+tracking in DATA.
+
+From a single cursor tap on a long line the two-level eye is closed. On the
+worst channel of our set a quarter of the raw decisions are wrong, and a DFE
+that adapts on them feeds its own errors back until it locks into a
+self-sustaining error sequence. A cold start therefore differs from a warm one
+in these points:
+
+* ADAPT_CFG.DFE_HOLD keeps the DFE at zero in BLIND and SYNC, so decision
+  errors cannot propagate, and the FFE alone opens the eye as a linear
+  equalizer.
+* AGC_TARGET is set above the two-level amplitude, so the blind equalizer
+  starts with too much gain and the decision-directed error pulls the gain
+  down while it shapes the response. Started below the amplitude it tends to
+  stall in a partly open eye.
+* The FFE step of gear 0 is small, because a fast blind step lets the FFE
+  settle on a wrong solution.
+* The PRBS synchronization tolerates decision errors and either polarity
+  (see "PRBS synchronization"), so SYNC can start before the eye is fully
+  open, and TRAIN, where the reference feeds the DFE and errors cannot
+  propagate, does most of the work.
+* ADAPT_CFG.GEAR_TRAIN starts the gear count at TRAIN, so the training steps do
+  not depend on the length of the blind start.
+* FREEZE.THR is zero, because nearly every error of the blind start and of the
+  first symbols after an inverted synchronization lies above any useful
+  threshold.
+
+The far end must send the PRBS until the receiver has handed over. From a
+cold start on the worst channel this takes several times longer than from a
+warm start, so the agreed training length must cover BLIND, SYNC and the whole
+of TRAIN_CFG.MIN.
 
 Sequencer
 ---------
@@ -1198,11 +1232,36 @@ PRBS synchronization
 
 The training sequence is b[i] = b[i-14] xor b[i-15] (x^15 + x^14 + 1), sent as
 d = 6 for a one and d = 1 for a zero. In SYNC the sequencer shifts the bits of
-15 consecutive decisions (1 for d2 = 6) into its generator. It then predicts
-every following bit and compares it with the decision. TRAIN_CFG.VERIFY correct
-predictions in a row finish the synchronization. A wrong prediction restarts
-the seeding with the next decision. In TRAIN the reference symbol of each
-symbol is the next bit of the generator, which advances once per decision.
+15 consecutive decisions (1 for d2 = 6) into its generator. A seed of fifteen
+zeros is the fixed point of the generator, so it is discarded and seeding
+starts again with the next decision. A receiver whose decisions are stuck at
+d2 = 1 therefore stays in SYNC until its budget runs out.
+
+After the seed the generator runs on its own. For each following decision it
+produces its next bit, shifts it in and compares it with the decision. With
+V = TRAIN_CFG.VERIFY and T = TRAIN_CFG.MISMATCH, the sequencer counts the
+predictions since the seed and the mismatches among them, and after each
+comparison:
+
+* when more than T predictions have failed and more than T have been right,
+  the seed is discarded and seeding starts again with the next decision;
+* otherwise, when this was prediction V, the synchronization is done.
+
+With V = 0 it is done with the last decision of a seed that is not zero.
+With T = 0 it needs V predictions in a row that are all right or all wrong.
+
+All predictions wrong is a far-end signal received with inverted polarity.
+Each bit of the sequence is the XOR of two earlier bits, so a generator
+seeded from inverted decisions predicts the true sequence, and TRAIN then
+trains the equalizer towards the true polarity. No polarity flag is kept.
+
+In TRAIN the reference symbol of each symbol is the next bit of the
+generator, which advances once per decision.
+
+A wrong seed fails about half of its predictions, so it is discarded after
+about 2 (T + 1) of them. A right seed on decisions with error rate p fails
+about p V of its V predictions. A useful T lies between these, for example
+V = 255 and T = 64 for error rates up to about 15 %.
 
 Budgets and alarm
 ~~~~~~~~~~~~~~~~~
@@ -1502,7 +1561,7 @@ ignore writes.
      - TRAIN_CFG
      - RW
      - 0x0040_0400
-     - [15:0] MIN decisions in TRAIN, [23:16] VERIFY
+     - [15:0] MIN decisions in TRAIN, [23:16] VERIFY predictions, [31:24] MISMATCH (failed predictions tolerated)
    * - 0x070
      - BUDGET_AGC
      - RW
@@ -1532,7 +1591,7 @@ ignore writes.
      - ADAPT_CFG
      - RW
      - 0
-     - [0] FFE, [1] DFE, [2] GAIN, [3] POLE group enables, [4] BLIND, [5] TRACK, [15:8] GAIN_START, [23:16] POLE_START (units of 64 decisions in TRAIN)
+     - [0] FFE, [1] DFE, [2] GAIN, [3] POLE group enables, [4] BLIND, [5] TRACK, [6] DFE_HOLD (no DFE update in BLIND and SYNC), [7] GEAR_TRAIN (gear count from TRAIN), [15:8] GAIN_START, [23:16] POLE_START (units of 64 decisions in TRAIN)
    * - 0x0A4 to 0x0B0
      - GEAR_FFE, GEAR_DFE, GEAR_GAIN, GEAR_POLE
      - RW
