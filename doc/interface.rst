@@ -1136,8 +1136,8 @@ gear 1 while c < 64 (L0 + L1), gear 2 while c < 64 (L0 + L1 + L2) and gear 3
 after that. A length of zero skips its gear.
 
 With ADAPT_CFG.GEAR_TRAIN set, c counts only the decisions made in TRAIN and
-DATA. BLIND and SYNC then run in gear 0, and TRAIN starts in gear 0 however
-long the blind start took.
+DATA. BLIND and SYNC then run in the gear of c = 0, and TRAIN starts in it
+however long the blind start took.
 
 Start-up
 ^^^^^^^^
@@ -1166,9 +1166,9 @@ in these points:
   stall in a partly open eye.
 * The FFE step of gear 0 is small, because a fast blind step lets the FFE
   settle on a wrong solution.
-* The PRBS synchronization tolerates decision errors and either polarity
-  (see "PRBS synchronization"), so SYNC can start before the eye is fully
-  open, and TRAIN, where the reference feeds the DFE and errors cannot
+* The PRBS synchronization tolerates decision errors and an inverted
+  equalizer (see "PRBS synchronization"), so SYNC can start before the eye is
+  fully open, and TRAIN, where the reference feeds the DFE and errors cannot
   propagate, does most of the work.
 * ADAPT_CFG.GEAR_TRAIN starts the gear count at TRAIN, so the training steps do
   not depend on the length of the blind start.
@@ -1231,37 +1231,38 @@ PRBS synchronization
 ~~~~~~~~~~~~~~~~~~~~
 
 The training sequence is b[i] = b[i-14] xor b[i-15] (x^15 + x^14 + 1), sent as
-d = 6 for a one and d = 1 for a zero. In SYNC the sequencer shifts the bits of
-15 consecutive decisions (1 for d2 = 6) into its generator. A seed of fifteen
-zeros is the fixed point of the generator, so it is discarded and seeding
-starts again with the next decision. A receiver whose decisions are stuck at
-d2 = 1 therefore stays in SYNC until its budget runs out.
+d = 6 for a one and d = 1 for a zero. In SYNC the sequencer takes one bit from
+each decision, 1 for d2 = 6 and 0 for d2 = 1, or the inverse while the seed
+polarity is inverted. It shifts the bits of 15 consecutive decisions into its
+generator as the seed. After the seed the generator runs on its own. For each
+following decision it produces its next bit, shifts it in and compares it
+with the decision bit. With V = TRAIN_CFG.VERIFY and T = TRAIN_CFG.MISMATCH,
+after each decision:
 
-After the seed the generator runs on its own. For each following decision it
-produces its next bit, shifts it in and compares it with the decision. With
-V = TRAIN_CFG.VERIFY and T = TRAIN_CFG.MISMATCH, the sequencer counts the
-predictions since the seed and the mismatches among them, and after each
-comparison:
+* a seed of fifteen zeros is dropped, because it is the fixed point of the
+  generator;
+* a seed is dropped as soon as more than T of its predictions have failed;
+* otherwise the synchronization is done with prediction V, or with the last
+  seed decision when V = 0.
 
-* when more than T predictions have failed and more than T have been right,
-  the seed is discarded and seeding starts again with the next decision;
-* otherwise, when this was prediction V, the synchronization is done.
+A dropped seed inverts the polarity for the next one, and seeding starts again
+with the next decision. The first seed after entry to SYNC is not inverted.
+With T = 0 a seed needs V correct predictions in a row.
 
-With V = 0 it is done with the last decision of a seed that is not zero.
-With T = 0 it needs V predictions in a row that are all right or all wrong.
-
-All predictions wrong is a far-end signal received with inverted polarity.
-Each bit of the sequence is the XOR of two earlier bits, so a generator
-seeded from inverted decisions predicts the true sequence, and TRAIN then
-trains the equalizer towards the true polarity. No polarity flag is kept.
+The inverted polarity serves a far-end signal that the blind start has
+equalized upside down. Its inverted bits are the true sequence, so the
+generator holds the true sequence either way, and TRAIN trains the equalizer
+towards the true polarity. A receiver whose decisions are stuck at one level
+drops every seed, as a zero seed in one polarity and on its predictions in the
+other, and stays in SYNC until its budget runs out.
 
 In TRAIN the reference symbol of each symbol is the next bit of the
 generator, which advances once per decision.
 
-A wrong seed fails about half of its predictions, so it is discarded after
-about 2 (T + 1) of them. A right seed on decisions with error rate p fails
-about p V of its V predictions. A useful T lies between these, for example
-V = 255 and T = 64 for error rates up to about 15 %.
+A wrong seed fails about half of its predictions, so it is dropped after about
+2 (T + 1) of them. A right seed on decisions with error rate p fails about p V
+of its V predictions. T should lie well between the two, for example V = 255
+and T = 64 for error rates up to about 15 %.
 
 Budgets and alarm
 ~~~~~~~~~~~~~~~~~
