@@ -23,7 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*adapt_prop*"
 // Whole-register buses carry reserved bits that no unit reads
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_agc_gear*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_blw_cfg*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_train_cfg*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_gear_*"
 
 

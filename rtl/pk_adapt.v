@@ -345,6 +345,7 @@ module pk_adapt #(
   wire dec_blind_state;
   wire dec_data_state;
   wire dec_fir_ok;
+  wire dec_dfe_ok;
   wire dec_gain_ok;
   wire dec_pole_ok;
   wire [CU_W-1:0] dec_len0;
@@ -358,10 +359,13 @@ module pk_adapt #(
   assign dec_blind_state = (sym_state_q == PK_SEQ_BLIND) | (sym_state_q == PK_SEQ_SYNC);
   assign dec_train_state = sym_state_q == PK_SEQ_TRAIN;
   assign dec_data_state = sym_state_q == PK_SEQ_DATA;
-  assign dec_run_state = dec_blind_state | dec_train_state | dec_data_state;
+  assign dec_run_state = (dec_blind_state & ~cfg_adapt[PK_ADAPT_GEAR_TRAIN]) | dec_train_state |
+      dec_data_state;
 
   assign dec_fir_ok = cfg_adapt_en & ((dec_blind_state & cfg_adapt[PK_ADAPT_BLIND]) |
       dec_train_state | (dec_data_state & cfg_adapt[PK_ADAPT_TRACK]));
+  assign dec_dfe_ok = dec_fir_ok & cfg_adapt[PK_ADAPT_DFE] &
+      ~(dec_blind_state & cfg_adapt[PK_ADAPT_DFE_HOLD]);
   assign dec_gain_ok = cfg_adapt_en & cfg_adapt[PK_ADAPT_GAIN] & ((dec_train_state &
       (dec_train_q >= cfg_adapt[PK_ADAPT_GAIN_START_LSB+:PK_ADAPT_START_W])) |
       (dec_data_state & cfg_adapt[PK_ADAPT_TRACK]));
@@ -415,7 +419,7 @@ module pk_adapt #(
     end else if (dec_strobe) begin
       dec_e_q        <= dec_error;
       dec_grp_ffe_q  <= dec_fir_ok & cfg_adapt[PK_ADAPT_FFE];
-      dec_grp_dfe_q  <= dec_fir_ok & cfg_adapt[PK_ADAPT_DFE];
+      dec_grp_dfe_q  <= dec_dfe_ok;
       dec_grp_gain_q <= dec_gain_ok;
       dec_grp_pole_q <= dec_pole_ok;
       dec_sh_ffe_q   <= cfg_gear_ffe[dec_gear*PK_GEAR_SH_W+:PK_GEAR_SH_W];

@@ -558,6 +558,7 @@ module pk_dfe_top #(
       .cfg_agc_len           (regs_agc_len),
       .cfg_train_min         (regs_train_cfg[PK_TRAIN_MIN_LSB+:PK_TRAIN_MIN_W]),
       .cfg_train_verify      (regs_train_cfg[PK_TRAIN_VERIFY_LSB+:PK_TRAIN_VERIFY_W]),
+      .cfg_train_mismatch    (regs_train_cfg[PK_TRAIN_MISMATCH_LSB+:PK_TRAIN_MISMATCH_W]),
       .cfg_budget            (regs_budget),
       .dec_strobe            (dec_strobe),
       .dec_symbol            (dec_symbol),

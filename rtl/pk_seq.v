@@ -17,6 +17,7 @@ module pk_seq (
     cfg_agc_len,
     cfg_train_min,
     cfg_train_verify,
+    cfg_train_mismatch,
     cfg_budget,
     dec_strobe,
     dec_symbol,
@@ -67,6 +68,7 @@ module pk_seq (
   input wire [PK_AGC_LEN_W-1:0] cfg_agc_len;
   input wire [PK_TRAIN_MIN_W-1:0] cfg_train_min;
   input wire [PK_TRAIN_VERIFY_W-1:0] cfg_train_verify;
+  input wire [PK_TRAIN_MISMATCH_W-1:0] cfg_train_mismatch;
   input wire [PK_BUDGETS*PK_BUDGET_W-1:0] cfg_budget;
   input wire dec_strobe;
   input wire [PK_SYM_W-1:0] dec_symbol;
@@ -108,6 +110,8 @@ module pk_seq (
   localparam [COUNT_W-1:0] DWELL_BASE = 4;  // BLIND dwell and hold are 4 * 2^m decisions
   localparam [SEED_W-1:0] SEED_FULL = PK_PRBS_ORDER[SEED_W-1:0];
   localparam [VERIFY_W-1:0] VERIFY_MAX = {VERIFY_W{1'b1}};
+  localparam integer MISMATCH_W = PK_TRAIN_MISMATCH_W;
+  localparam [MISMATCH_W-1:0] MISMATCH_MAX = {MISMATCH_W{1'b1}};
   localparam [RELOCK_W:0] RELOCK_LEN = PK_RELOCK_SYMS[RELOCK_W:0];
   localparam [PK_SYM_W-1:0] SYM_ONE = PK_SYM_TRAIN_HI[PK_SYM_W-1:0];  // symbol of a PRBS one
   localparam [PK_SYM_W-1:0] SYM_ZERO = PK_SYM_TRAIN_LO[PK_SYM_W-1:0];
@@ -197,7 +201,9 @@ module pk_seq (
   reg                      relock_active_q;
   reg  [   ROLLBACK_W-1:0] rollback_count_q;
   reg  [       SEED_W-1:0] seed_count_q;
-  reg  [     VERIFY_W-1:0] verify_count_q;
+  reg  [     VERIFY_W-1:0] verify_count_q;  // predictions since the seed
+  reg  [   MISMATCH_W-1:0] miss_count_q;
+  reg                      sync_invert_q;  // polarity of the current seed
   reg  [PK_PRBS_ORDER-1:0] prbs_q;
   reg                      lock_q;
   reg                      data_locked_q;
@@ -230,6 +236,9 @@ module pk_seq (
   reg hold_done_s2;
   reg relock_done_s2;
   reg verify_done_s2;
+  reg miss_at_s2;  // miss count equals MISMATCH
+  reg miss_over_s2;  // and exceeds it
+  reg seed_low_zero_s2;  // generator bits that stay in a completed seed
   reg mse_lt_blind_s2;
   reg mse_lt_handover_s2;
   reg mse_lt_lock_on_s2;
@@ -242,6 +251,9 @@ module pk_seq (
       hold_done_s2       <= 1'b0;
       relock_done_s2     <= 1'b0;
       verify_done_s2     <= 1'b0;
+      miss_at_s2         <= 1'b0;
+      miss_over_s2       <= 1'b0;
+      seed_low_zero_s2   <= 1'b0;
       mse_lt_blind_s2    <= 1'b0;
       mse_lt_handover_s2 <= 1'b0;
       mse_lt_lock_on_s2  <= 1'b0;
@@ -252,6 +264,9 @@ module pk_seq (
       hold_done_s2       <= ({1'b0, hold_count_q} + 1'b1) >= {1'b0, dwell_len};
       relock_done_s2     <= ({1'b0, relock_count_q} + 1'b1) >= RELOCK_LEN;
       verify_done_s2     <= ({1'b0, verify_count_q} + 1'b1) >= {1'b0, cfg_train_verify};
+      miss_at_s2         <= miss_count_q == cfg_train_mismatch;
+      miss_over_s2       <= miss_count_q > cfg_train_mismatch;
+      seed_low_zero_s2   <= prbs_q[PK_PRBS_ORDER-2:0] == {(PK_PRBS_ORDER - 1) {1'b0}};
       mse_lt_blind_s2    <= seq_mse < cfg_thr_blind;
       mse_lt_handover_s2 <= seq_mse < cfg_thr_handover;
       mse_lt_lock_on_s2  <= seq_mse < cfg_thr_lock_on;
@@ -261,13 +276,20 @@ module pk_seq (
   end
 
   // PRBS
+  // After the seed the generator runs free. Each dropped seed swaps the
+  // polarity of the next, so an inverted line still yields the true sequence.
   wire prbs_pred = prbs_q[PK_PRBS_ORDER-1] ^ prbs_q[PK_PRBS_ORDER-2];
+  wire sync_bit = dec_bit_s2 ^ sync_invert_q;
   wire sync_seeded = (seed_count_q == SEED_FULL);
-  wire sync_match = (dec_bit_s2 == prbs_pred);
+  wire sync_match = (sync_bit == prbs_pred);
   wire sync_dec = dec_valid_s2 && (seq_state == PK_SEQ_SYNC);
   wire train_dec = dec_valid_s2 && (seq_state == PK_SEQ_TRAIN);
-  wire sync_done = sync_dec && (sync_seeded ? (sync_match && verify_done_s2) :
-      ((seed_count_q == SEED_FULL - 1'b1) && (cfg_train_verify == {VERIFY_W{1'b0}})));
+  wire seed_last = (seed_count_q == SEED_FULL - 1'b1);
+  wire seed_zero = seed_last && seed_low_zero_s2 && !sync_bit;
+  wire sync_miss_over = miss_over_s2 || (miss_at_s2 && !sync_match);
+  wire sync_drop = sync_seeded ? sync_miss_over : seed_zero;
+  wire sync_done = sync_dec && !sync_drop && (sync_seeded ? verify_done_s2 :
+      (seed_last && (cfg_train_verify == {VERIFY_W{1'b0}})));
 
   assign seq_ref_sym = prbs_pred ? SYM_ONE : SYM_ZERO;
 
@@ -276,8 +298,8 @@ module pk_seq (
       prbs_q <= {PK_PRBS_ORDER{1'b0}};
     end else if (seq_restart) begin
       prbs_q <= {PK_PRBS_ORDER{1'b0}};
-    end else if (sync_dec && (!sync_seeded || sync_match)) begin
-      prbs_q <= {prbs_q[PK_PRBS_ORDER-2:0], dec_bit_s2};
+    end else if (sync_dec) begin
+      prbs_q <= {prbs_q[PK_PRBS_ORDER-2:0], sync_seeded ? prbs_pred : sync_bit};
     end else if (train_dec) begin
       prbs_q <= {prbs_q[PK_PRBS_ORDER-2:0], prbs_pred};
     end
@@ -287,17 +309,28 @@ module pk_seq (
     if (!rst_n) begin
       seed_count_q   <= {SEED_W{1'b0}};
       verify_count_q <= {VERIFY_W{1'b0}};
+      miss_count_q   <= {MISMATCH_W{1'b0}};
+      sync_invert_q  <= 1'b0;
     end else if (seq_restart || state_enter) begin
       seed_count_q   <= {SEED_W{1'b0}};
       verify_count_q <= {VERIFY_W{1'b0}};
+      miss_count_q   <= {MISMATCH_W{1'b0}};
+      sync_invert_q  <= 1'b0;
     end else if (sync_dec) begin
-      if (!sync_seeded) begin
-        seed_count_q <= seed_count_q + 1'b1;
-      end else if (!sync_match) begin
+      if (sync_drop) begin
         seed_count_q   <= {SEED_W{1'b0}};
         verify_count_q <= {VERIFY_W{1'b0}};
-      end else if (verify_count_q != VERIFY_MAX) begin
-        verify_count_q <= verify_count_q + 1'b1;
+        miss_count_q   <= {MISMATCH_W{1'b0}};
+        sync_invert_q  <= !sync_invert_q;
+      end else if (!sync_seeded) begin
+        seed_count_q <= seed_count_q + 1'b1;
+      end else begin
+        if (verify_count_q != VERIFY_MAX) begin
+          verify_count_q <= verify_count_q + 1'b1;
+        end
+        if (!sync_match && (miss_count_q != MISMATCH_MAX)) begin
+          miss_count_q <= miss_count_q + 1'b1;
+        end
       end
     end
   end

@@ -82,6 +82,7 @@ module pk_seq_chk (
   logic [AGE_W-1:0] chk_dec_age;  // cycles since the last decision, saturating
   logic [2:0] chk_rollback_hist;  // bit i: rollback i + 1 cycles ago
   logic [BUDGET_W-1:0] chk_budget;
+  logic [BUDGET_W-1:0] chk_budget_q;
 
   assign chk_restart = regs_restart || seq_restart_pulse;
 
@@ -92,11 +93,13 @@ module pk_seq_chk (
       chk_hold_q <= 1'b0;
       chk_dec_age <= '1;
       chk_rollback_hist <= '0;
+      chk_budget_q <= '0;
     end else begin
       chk_restart_q <= chk_restart;
       chk_state_q <= seq_state;
       chk_hold_q <= seq_hold;
       chk_rollback_hist <= {chk_rollback_hist[1:0], mon_rollback_done};
+      chk_budget_q <= chk_budget;
       if (dec_strobe) begin
         chk_dec_age <= 1;
       end else if (chk_dec_age != '1) begin
@@ -224,7 +227,7 @@ module pk_seq_chk (
   // BUDGET
   a_timeout_fail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_timeout_evt && !seq_restart_pulse |-> seq_state == PK_SEQ_FAIL)
+      seq_timeout_evt && !chk_restart |-> seq_state == PK_SEQ_FAIL)
   else begin
     chk_errors++;
     $error("timeout without FAIL");
@@ -238,12 +241,13 @@ module pk_seq_chk (
     $error("internal restart without a timeout");
   end
 
-  // One expression, so that a proof can take it as it stands. It holds while
-  // the budget registers are stable.
+  // One expression, so that a proof can take it as it stands. A budget
+  // written below the running count ends the state one cycle later, so the
+  // cycle in which the budget changes is left out.
   a_budget_bound :
   assert property (@(posedge clk) !rst_n || seq_state == PK_SEQ_IDLE ||
       seq_state == PK_SEQ_FAIL || (seq_state == PK_SEQ_DATA && seq_data_locked) ||
-      chk_budget == '0 || seq_budget_ticks < chk_budget)
+      chk_budget == '0 || chk_budget != chk_budget_q || seq_budget_ticks < chk_budget)
   else begin
     chk_errors++;
     $error("budget count %0d in state %0d, budget %0d", seq_budget_ticks, seq_state, chk_budget);
