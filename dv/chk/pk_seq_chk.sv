@@ -83,6 +83,7 @@ module pk_seq_chk (
   logic [2:0] chk_rollback_hist;  // bit i: rollback i + 1 cycles ago
   logic [BUDGET_W-1:0] chk_budget;
   logic [BUDGET_W-1:0] chk_budget_q;
+  logic [3:0] chk_ref_zeros;  // reference zeros in a row in TRAIN, saturating
 
   assign chk_restart = regs_restart || seq_restart_pulse;
 
@@ -94,12 +95,19 @@ module pk_seq_chk (
       chk_dec_age <= '1;
       chk_rollback_hist <= '0;
       chk_budget_q <= '0;
+      chk_ref_zeros <= '0;
     end else begin
       chk_restart_q <= chk_restart;
       chk_state_q <= seq_state;
       chk_hold_q <= seq_hold;
       chk_rollback_hist <= {chk_rollback_hist[1:0], mon_rollback_done};
       chk_budget_q <= chk_budget;
+      if (chk_restart || seq_state != PK_SEQ_TRAIN) begin
+        chk_ref_zeros <= '0;
+      end else if (dec_strobe) begin
+        if (seq_ref_sym != SYM_LO) chk_ref_zeros <= '0;
+        else if (chk_ref_zeros != '1) chk_ref_zeros <= chk_ref_zeros + 1'b1;
+      end
       if (dec_strobe) begin
         chk_dec_age <= 1;
       end else if (chk_dec_age != '1) begin
@@ -222,6 +230,14 @@ module pk_seq_chk (
   else begin
     chk_errors++;
     $error("reference symbol %0d", seq_ref_sym);
+  end
+
+  // The sequence has at most 14 zeros in a row, so 15 mean a zero generator.
+  a_ref_not_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_ref_zeros < 4'd15)
+  else begin
+    chk_errors++;
+    $error("TRAIN reference stuck at zero");
   end
 
   // BUDGET
