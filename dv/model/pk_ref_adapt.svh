@@ -361,7 +361,9 @@
       end
       if (!ctrl_bit(CTRL_REJECT_MODE) && project_poles(pb, rmax_cur, bq)) begin
         bank_a = pb;
-        foreach (pole_x[i]) pole_x[i] = 0;
+
+        // x of a pole survives the projection only where its word did
+        for (int q = 0; q < 4; q++) pole_x[q] = (pb[W_P1+q] == prop_bank[W_P1+q]) ? prop_x[q] : 0;
         cnt_inc[CNT_PROJECT]++;
         n_project++;
         if (verbose > 0) $display("[model] cyc %0d proposal of %0d projected", cyc, prop_k);

@@ -305,6 +305,8 @@ module tb_pk_adapt #(
   int cov_take_x;
   int cov_reload_x;
   int cov_project;
+  int cov_project_x;
+  int cov_project_keep;
   int cov_reject;
   int cov_rollback;
   int cov_commit;
@@ -938,11 +940,13 @@ module tb_pk_adapt #(
     bit rollback;
     bit reload;
     bit take;
+    bit projected;
     close_update();
     for (int word = 0; word < WORDS; word++) next_a[word] = bank_a[word];
     rollback = 1'b0;
     reload = 1'b0;
     take = 1'b0;
+    projected = 1'b0;
     pick = urange(0, 999);
     if (pick < ph_ev_rb) begin
       rollback = 1'b1;
@@ -960,10 +964,13 @@ module tb_pk_adapt #(
     end else if (prop_pending) begin
       pick = urange(0, 999);
       if (pick < ph_ev_project) begin
-        reload = 1'b1;
+        // A projection moves only the poles outside the region, so some keep their words.
+        take = 1'b1;
+        projected = 1'b1;
         for (int word = 0; word < WORDS; word++) next_a[word] = prop_val[word];
         for (int word = PK_BK_P1; word < WORDS; word++) begin
-          if (!(BIQUAD_ENABLE == 0 && is_biquad_word(word))) next_a[word] = prop_val[word] / 2;
+          if (BIQUAD_ENABLE == 0 && is_biquad_word(word)) continue;
+          if (chance(500)) next_a[word] = prop_val[word] / 2;
         end
         cov_project++;
       end else if (pick < ph_ev_project + ph_ev_reject) begin
@@ -986,8 +993,16 @@ module tb_pk_adapt #(
       for (int p = 0; p < 4; p++) if (m_x[p] != 0) cov_reload_x++;
       for (int p = 0; p < 4; p++) m_x[p] = 0;
     end else if (take) begin
-      for (int p = 0; p < 4; p++) if (prop_xprop[p] != 0) cov_take_x++;
-      for (int p = 0; p < 4; p++) m_x[p] = prop_xprop[p];
+      for (int p = 0; p < 4; p++) begin
+        if (next_a[PK_BK_P1+p] == prop_val[PK_BK_P1+p]) begin
+          m_x[p] = prop_xprop[p];
+          if (m_x[p] != 0) cov_take_x++;
+          if (m_x[p] != 0 && projected) cov_project_keep++;
+        end else begin
+          if (prop_xprop[p] != 0) cov_project_x++;
+          m_x[p] = 0;
+        end
+      end
     end
 
     if (rollback) begin
@@ -1369,6 +1384,8 @@ module tb_pk_adapt #(
              cov_props, cov_take, cov_take_x, cov_project, cov_reject);
     $display("coverage: rollbacks %0d, commits %0d, rmax %0d, x cleared %0d", cov_rollback,
              cov_commit, cov_rmax, cov_reload_x);
+    $display("coverage: projected poles with x cleared %0d, unchanged poles of a projection %0d",
+             cov_project_x, cov_project_keep);
     $display("coverage: slip skips %0d, rollback drops %0d, frozen %0d (hold %0d), clears %0d",
              cov_skip, cov_drop, cov_frozen, cov_hold, cov_clear);
     $display("coverage: gears %0d/%0d/%0d/%0d, groups %0d/%0d/%0d/%0d", cov_gear[0], cov_gear[1],
@@ -1389,6 +1406,8 @@ module tb_pk_adapt #(
     check_cover("taken proposals", cov_take);
     check_cover("taken proposals with extra pole bits", cov_take_x);
     check_cover("projected proposals", cov_project);
+    check_cover("projected poles with extra bits cleared", cov_project_x);
+    check_cover("poles keeping their extra bits through a projection", cov_project_keep);
     check_cover("rejected proposals", cov_reject);
     check_cover("rollbacks", cov_rollback);
     check_cover("commits", cov_commit);

@@ -959,9 +959,10 @@ module mon_bench #(
           cov_take++;
         end else if (!x.reject_mode &&
                      ref_pass(ref_clamp(md_prop_bank, longint'(rmax_k)), longint'(rmax_k))) begin
+          // The engine keeps x of the poles the projection left alone, so this is a take.
           md_a = ref_clamp(md_p, longint'(rmax_k));
           md_project = 1;
-          note_load(LOAD_PROP, k);
+          md_comb.take = 1;
           cov_fix++;
         end else begin
           // A keeps its poles and takes the other words of P.
@@ -975,7 +976,7 @@ module mon_bench #(
       end
     end
     if (md_comb.take) note_load(LOAD_PROP, k);
-    md_comb.reload = md_bnd && (rmax_landed || rb_land || commit_take || md_project);
+    md_comb.reload = md_bnd && (rmax_landed || rb_land || commit_take);
 
     // 6: snapshot
     if (md_bnd && run) begin
@@ -1973,7 +1974,7 @@ module mon_bench #(
     eng_latest = 0;
     run_proposals(ENG_WORDS, 10, 200, "proposals without pole writes");
     if (n_rollback_done != rollbacks_0) fail_msg("rejection without a snapshot armed a rollback");
-    if ((n_take != cov_take) || (n_project != cov_fix) || (n_reject != cov_reject))
+    if ((n_take != cov_take + cov_fix) || (n_project != cov_fix) || (n_reject != cov_reject))
       fail_msg("proposal outcome counts differ from the model");
     cfg_snap_en = 1;
     sym_mode = SYM_32;
