@@ -32,17 +32,24 @@
     longint n_reject;
     longint n_frozen;
     longint n_tail_clear;
+    longint n_seed_drops;
     int last_reject_k;  // boundary of the last rejected proposal
     int last_reject_prop_k;  // symbol that made it
+    int last_reject_poles[4];  // its proposed p1, p2, a1, a2
     longint last_reject_cyc;
     int last_rb_k;
     longint last_rb_cyc;
+    longint last_rb_dec;  // decisions made when the last rollback landed
+    int last_commit_k;  // boundary of the last commit that resolved
+    longint n_commit_behind_rb;  // commits that waited for a rollback at their boundary
     int last_tail_clear_k;
     int rb_tail_k;  // symbol whose tail saturation armed the pending rollback
     bit rb_from_reject;
     int model_errors;
     string model_error_msg;
     int disc_sign_changes;  // sign changes of a1^2 - 4 a2 in A
+    int disc_adapt_changes;  // the same, at boundaries where A took a proposal and nothing else
+    bit prop_landed;
     int disc_sign;
     longint rides;  // boundaries with a first-order pole of A exactly at rmax
     int trace_bank;
@@ -54,15 +61,20 @@
       n_reject = 0;
       n_frozen = 0;
       n_tail_clear = 0;
+      n_seed_drops = 0;
       last_reject_k = -1;
       last_reject_prop_k = -1;
       last_reject_cyc = -1;
       last_rb_k = -1;
       last_rb_cyc = -1;
+      last_rb_dec = -1;
+      last_commit_k = -1;
+      n_commit_behind_rb = 0;
       last_tail_clear_k = -1;
       model_errors = 0;
       model_error_msg = "";
       disc_sign_changes = 0;
+      disc_adapt_changes = 0;
       disc_sign = 0;
       rides = 0;
       trace_bank = 0;
@@ -259,7 +271,7 @@
         SEQ_BLIND, SEQ_SYNC:
         if (ac[4]) begin
           g_ffe = 1;
-          g_dfe = 1;
+          g_dfe = !ac[6];
         end
         SEQ_TRAIN: begin
           g_ffe = 1;
@@ -280,7 +292,8 @@
       g_dfe &= on & ac[1];
       g_gain &= on & ac[2];
       g_pole &= on & ac[3];
-      if (st >= SEQ_BLIND && st <= SEQ_DATA) adapt_c++;
+      if (ac[7] ? (st == SEQ_TRAIN || st == SEQ_DATA) : (st >= SEQ_BLIND && st <= SEQ_DATA))
+        adapt_c++;
 
       // freeze and hold
       if (thr != 0 && labs(e) > thr) begin
@@ -336,6 +349,7 @@
       bound_k = k;
       rmax_landed = 0;
       commit_landed = 0;
+      prop_landed = 0;
     endfunction
 
     function void project_count();
@@ -357,6 +371,7 @@
         bank_a = pb;
         pole_x = prop_x;
         n_accept++;
+        prop_landed = 1;
         return;
       end
       if (!ctrl_bit(CTRL_REJECT_MODE) && project_poles(pb, rmax_cur, bq)) begin
@@ -366,10 +381,12 @@
         for (int q = 0; q < 4; q++) pole_x[q] = (pb[W_P1+q] == prop_bank[W_P1+q]) ? prop_x[q] : 0;
         cnt_inc[CNT_PROJECT]++;
         n_project++;
+        prop_landed = 1;
         if (verbose > 0) $display("[model] cyc %0d proposal of %0d projected", cyc, prop_k);
         return;
       end
       // A keeps its poles and takes the other words of the proposal
+      for (int q = 0; q < 4; q++) last_reject_poles[q] = prop_bank[W_P1+q];
       pb[W_P1] = bank_a[W_P1];
       pb[W_P2] = bank_a[W_P2];
       pb[W_A1] = bank_a[W_A1];
@@ -451,7 +468,10 @@
         longint a2 = bank_a[W_A2];
         longint disc = a1 * a1 - 4 * a2 * (64'sd1 <<< 22);
         int sg = (disc > 0) ? 1 : (disc < 0) ? -1 : 0;
-        if (sg != 0 && disc_sign != 0 && sg != disc_sign) disc_sign_changes++;
+        if (sg != 0 && disc_sign != 0 && sg != disc_sign) begin
+          disc_sign_changes++;
+          if (prop_landed) disc_adapt_changes++;
+        end
         if (sg != 0) disc_sign = sg;
       end
       if (trace_bank != 0)
@@ -466,6 +486,7 @@
       rb_land_k = bound_k;
       last_rb_k = bound_k;
       last_rb_cyc = cyc;
+      last_rb_dec = n_dec;
       if (rb_tail_k >= 0 && bound_k != rb_tail_k + 1)
         model_error($sformatf("tail rollback of symbol %0d landed at boundary %0d", rb_tail_k,
                               bound_k));

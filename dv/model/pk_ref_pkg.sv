@@ -158,6 +158,7 @@ package pk_ref_pkg;
   localparam int LEN_CNT = 8;
   localparam int LEN_NUM = 24;
   localparam int HIST = 64;
+  localparam int LEN_LAG = 8;  // cycles a lenient register may lag its event
 
   typedef int bank_t[BANK_WORDS];
 
@@ -332,6 +333,13 @@ package pk_ref_pkg;
     bit [31:0] cfg_reset[int unsigned];
     bit [5:0] event_r;
     bit [7:0] cause;
+
+    // A clear that meets a lenient bit set less than 8 cycles before it leaves that bit open,
+    // because the design may still be showing the set when the write arrives
+    longint ev_set_cyc[6];
+    longint cause_set_cyc[8];
+    bit [5:0] event_open;
+    bit [7:0] cause_open;
     int unsigned cnt[16];
     bank_t bank_s;
 
@@ -393,7 +401,9 @@ package pk_ref_pkg;
     bit data_budget_on;
     bit [14:0] gen;
     int sync_seeded;
-    int sync_ok;
+    int sync_ok;  // predictions made on the current seed
+    int sync_fail;  // of them failed
+    bit sync_inv;  // seed polarity inverted
     longint mse;
     longint good_mse;
     bit lock;
@@ -416,8 +426,10 @@ package pk_ref_pkg;
 
     // HISTORY OF LENIENT REGISTERS AND PORTS
     bit [31:0] hist_val[HIST][LEN_NUM];
+    bit [31:0] hist_open[HIST][LEN_NUM];
     bit hist_lock[HIST];
     bit hist_alarm[HIST];
+    bit hist_alarm_open[HIST];
     longint hist_cyc[HIST];
 
     // STATISTICS
@@ -464,13 +476,13 @@ package pk_ref_pkg;
       add_cfg(R_SNAP_COUNT, 32'h400, 32'hFFFF);
       add_cfg(R_ROLLBACK_CFG, 4, 32'hFF);
       add_cfg(R_AGC_LEN, 32'h400, 32'hF_FFFF);
-      add_cfg(R_TRAIN_CFG, 32'h0040_0400, 32'hFF_FFFF);
+      add_cfg(R_TRAIN_CFG, 32'h0040_0400, 32'hFFFF_FFFF);
       add_cfg(R_BUDGET_AGC, 32'h2000, 32'hFF_FFFF);
       add_cfg(R_BUDGET_BLIND, 32'h10000, 32'hFF_FFFF);
       add_cfg(R_BUDGET_SYNC, 32'h4000, 32'hFF_FFFF);
       add_cfg(R_BUDGET_TRAIN, 32'h40000, 32'hFF_FFFF);
       add_cfg(R_BUDGET_DATA, 32'h10000, 32'hFF_FFFF);
-      add_cfg(R_ADAPT_CFG, 0, 32'h00FF_FF3F);
+      add_cfg(R_ADAPT_CFG, 0, 32'h00FF_FFFF);
       add_cfg(R_GEAR_FFE, 0, 32'hF_FFFF);
       add_cfg(R_GEAR_DFE, 0, 32'hF_FFFF);
       add_cfg(R_GEAR_GAIN, 0, 32'hF_FFFF);
@@ -555,6 +567,10 @@ package pk_ref_pkg;
       foreach (cfg_reset[a]) cfg[a] = cfg_reset[a];
       event_r = 0;
       cause = 0;
+      event_open = 0;
+      cause_open = 0;
+      foreach (ev_set_cyc[i]) ev_set_cyc[i] = -1000;
+      foreach (cause_set_cyc[i]) cause_set_cyc[i] = -1000;
       foreach (cnt[i]) cnt[i] = 0;
       foreach (bank_s[i]) begin
         bank_s[i] = 0;
@@ -601,6 +617,8 @@ package pk_ref_pkg;
       gen = 0;
       sync_seeded = 0;
       sync_ok = 0;
+      sync_fail = 0;
+      sync_inv = 0;
       lock = 0;
       hold = 0;
       hold_cnt = 0;
@@ -702,6 +720,9 @@ package pk_ref_pkg;
     function void record_hist();
       int h = int'(cyc % HIST);
       hist_cyc[h] = cyc;
+      for (int i = 0; i < LEN_NUM; i++) hist_open[h][i] = 0;
+      hist_open[h][LEN_EVENT] = 32'(event_open);
+      hist_open[h][LEN_CAUSE] = 32'(cause_open);
       hist_val[h][LEN_STATUS] = read_reg(R_STATUS);
       hist_val[h][LEN_EVENT] = read_reg(R_EVENT);
       hist_val[h][LEN_CAUSE] = read_reg(R_ALARM_CAUSE);
@@ -713,6 +734,8 @@ package pk_ref_pkg;
       for (int i = 0; i < 16; i++) hist_val[h][LEN_CNT+i] = cnt[i];
       hist_lock[h] = lock;
       hist_alarm[h] = alarm_q;
+      hist_alarm_open[h] = |(cause_open & cfg[R_ALARM_MASK][7:0]);
+      if (hist_alarm_open[h]) hist_open[h][LEN_STATUS] = 32'd1 << ST_ALARM;
     endfunction
 
     // True when value v of register id was the model value in some cycle of [c0, c1]
@@ -720,8 +743,10 @@ package pk_ref_pkg;
       bit [31:0] lm = ~exact_mask(id);
       for (longint t = c0; t <= c1; t++) begin
         int h = int'(t % HIST);
+        bit [31:0] m;
         if (t < 0 || hist_cyc[h] != t) continue;
-        if ((hist_val[h][id] & lm) == (v & lm)) return 1;
+        m = lm & ~hist_open[h][id];
+        if ((hist_val[h][id] & m) == (v & m)) return 1;
       end
       return 0;
     endfunction
@@ -731,6 +756,7 @@ package pk_ref_pkg;
         int h = int'(t % HIST);
         if (t < 0 || hist_cyc[h] != t) continue;
         if ((is_alarm ? hist_alarm[h] : hist_lock[h]) == v) return 1;
+        if (is_alarm && hist_alarm_open[h]) return 1;
       end
       return 0;
     endfunction
@@ -812,8 +838,21 @@ package pk_ref_pkg;
             rb_t = cyc;
           end
         end
-        R_EVENT: event_r &= ~d[5:0];
-        R_ALARM_CAUSE: cause &= ~d[7:0];
+        R_EVENT: begin
+          bit [5:0] lenient = ~exact_mask(LEN_EVENT);
+          for (int i = 0; i < 6; i++) begin
+            if (!d[i]) continue;
+            event_open[i] = lenient[i] && (cyc - ev_set_cyc[i] <= LEN_LAG);
+            if (verbose > 1 && event_open[i])
+              $display("[model] cyc %0d EVENT bit %0d cleared %0d cycles after its set", cyc, i,
+                       cyc - ev_set_cyc[i]);
+          end
+          event_r &= ~d[5:0];
+        end
+        R_ALARM_CAUSE: begin
+          for (int i = 0; i < 8; i++) if (d[i]) cause_open[i] = (cyc - cause_set_cyc[i] <= LEN_LAG);
+          cause &= ~d[7:0];
+        end
         R_AGC_GAIN: begin
           agc_a = longint'(d[15:0]) << 8;
           agc_in_use = longint'(d[15:0]);
@@ -1047,19 +1086,35 @@ package pk_ref_pkg;
         if (seq_count >= (64'sd4 <<< m) && mse < longint'(cfg[R_THR_BLIND][23:0]))
           enter_state(SEQ_SYNC);
         SEQ_SYNC: begin
-          bit x = (d2 == 6);
+          bit x = (d2 == 6) ^ sync_inv;
           int verify = int'(cfg[R_TRAIN_CFG][23:16]);
+          int tolerate = int'(cfg[R_TRAIN_CFG][31:24]);
+          bit drop = 0;
           if (sync_seeded < 15) begin
             gen = {gen[13:0], x};
             sync_seeded++;
-            if (sync_seeded == 15 && verify == 0) enter_state(SEQ_TRAIN);
-          end else if ((gen[13] ^ gen[14]) == x) begin
-            gen = {gen[13:0], x};
-            sync_ok++;
-            if (sync_ok >= verify) enter_state(SEQ_TRAIN);
+            if (sync_seeded == 15) begin
+              if (gen == 0) drop = 1;
+              else if (verify == 0) enter_state(SEQ_TRAIN);
+            end
           end else begin
+            // after the seed the generator runs on its own
+            bit nb = gen[13] ^ gen[14];
+            gen = {gen[13:0], nb};
+            sync_ok++;
+            if (nb != x) sync_fail++;
+            if (sync_fail > tolerate) drop = 1;
+            else if (sync_ok >= verify) enter_state(SEQ_TRAIN);
+          end
+          if (drop) begin
+            if (verbose > 0)
+              $display("[model] cyc %0d seed dropped after %0d predictions, %0d failed", cyc,
+                       sync_ok, sync_fail);
             sync_seeded = 0;
             sync_ok = 0;
+            sync_fail = 0;
+            sync_inv = !sync_inv;
+            n_seed_drops++;
           end
         end
         SEQ_TRAIN: begin
@@ -1119,6 +1174,8 @@ package pk_ref_pkg;
       if (st == SEQ_SYNC) begin
         sync_seeded = 0;
         sync_ok = 0;
+        sync_fail = 0;
+        sync_inv = 0;
       end
     endfunction
 
@@ -1223,7 +1280,13 @@ package pk_ref_pkg;
         land_rollback();
         rb_landed = 1;
       end
-      if (commit_pend && !commit_fin && cyc >= commit_t + 8 && !rb_landed) resolve_commit();
+      if (commit_pend && !commit_fin && cyc >= commit_t + 8) begin
+        if (rb_landed) n_commit_behind_rb++;
+        else begin
+          resolve_commit();
+          last_commit_k = s.k;
+        end
+      end
       if (capture_pend && !capture_fin && cyc >= capture_t + 1) resolve_capture();
       resolve_proposal();
       if (snap_running()) begin
@@ -1323,6 +1386,17 @@ package pk_ref_pkg;
 
       alarm_next = |(cause & cfg[R_ALARM_MASK][7:0]);
       if (wr_pend) apply_write();
+      for (int i = 0; i < 6; i++) begin
+        if (!ev_set[i]) continue;
+        ev_set_cyc[i] = cyc;
+        event_open[i] = 0;
+        if (verbose > 1 && i == EV_SAT) $display("[model] cyc %0d EVENT.SAT set", cyc);
+      end
+      for (int i = 0; i < 8; i++) begin
+        if (!cause_set[i]) continue;
+        cause_set_cyc[i] = cyc;
+        cause_open[i] = 0;
+      end
       event_r |= ev_set;
       cause |= cause_set;
       foreach (cnt_inc[i]) begin

@@ -82,6 +82,7 @@ class Startup:
         self.agc_len = 0x100
         self.train_min = 0x4000
         self.train_verify = 64
+        self.train_mismatch = 0
         self.budgets = (0x2000, 0x10000, 0x4000, 0x40000, 0x10000)
         self.snap_en = 1
 
@@ -89,6 +90,8 @@ class Startup:
         self.adapt_groups = (1, 1, 1, 1)  # FFE, DFE, GAIN, POLE
         self.adapt_blind = 1
         self.adapt_track = 1
+        self.dfe_hold = 0
+        self.gear_train = 0
         self.gain_start = 8
         self.pole_start = 32
         self.gear_ffe = (12, 13, 14, 15)
@@ -138,7 +141,8 @@ class Startup:
     def adapt_cfg(self):
         f, d, g, p = self.adapt_groups
         return (f | (d << 1) | (g << 2) | (p << 3) | (self.adapt_blind << 4)
-                | (self.adapt_track << 5) | (self.gain_start << 8) | (self.pole_start << 16))
+                | (self.adapt_track << 5) | (self.dfe_hold << 6) | (self.gear_train << 7)
+                | (self.gain_start << 8) | (self.pole_start << 16))
 
     @staticmethod
     def gear_word(shifts):
@@ -174,7 +178,8 @@ class Startup:
             ("SNAP_COUNT", self.snap_count),
             ("ROLLBACK_CFG", self.rollback_limit),
             ("AGC_LEN", self.agc_len),
-            ("TRAIN_CFG", self.train_min | (self.train_verify << 16)),
+            ("TRAIN_CFG", self.train_min | (self.train_verify << 16)
+             | (self.train_mismatch << 24)),
             ("BUDGET_AGC", b[0]),
             ("BUDGET_BLIND", b[1]),
             ("BUDGET_SYNC", b[2]),
@@ -353,6 +358,9 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
     gen = 0
     seeded = 0
     verified = 0
+    failed = 0
+    inverted = 0
+    seed_drops = 0
     lock = False
     first_lock = None
     data_lock_seen = False
@@ -491,10 +499,11 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
             blw = min(32.0, max(-32.0, blw + e_loop * blw_mu - blw * blw_leak))
 
         # ADAPTATION
-        counted = st in (BLIND, SYNC, TRAIN, DATA)
+        counted = st in ((TRAIN, DATA) if cfg.gear_train else (BLIND, SYNC, TRAIN, DATA))
         gear = int(np.searchsorted(gear_bounds, gear_count, side="right"))
         if st in (BLIND, SYNC):
-            groups = (f_en, d_en, 0, 0) if cfg.adapt_blind else (0, 0, 0, 0)
+            hold = 0 if cfg.dfe_hold else d_en
+            groups = (f_en, hold, 0, 0) if cfg.adapt_blind else (0, 0, 0, 0)
         elif st == TRAIN:
             groups = (f_en, d_en, g_en if train_count >= 64 * cfg.gain_start else 0,
                       p_en if train_count >= 64 * cfg.pole_start else 0)
@@ -542,20 +551,31 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
             if in_state >= 4 << cfg.mse_shift and mse < thr_blind:
                 new_state = SYNC
         elif state == SYNC:
-            decided = 1 if z >= 0.0 else 0
+            # A dropped seed inverts the polarity of the next one
+            decided = (1 if z >= 0.0 else 0) ^ inverted
+            drop = False
             if seeded < 15:
                 gen = ((gen << 1) | decided) & 0x7FFF
                 seeded += 1
+                if seeded == 15:
+                    if gen == 0:
+                        drop = True
+                    elif cfg.train_verify == 0:
+                        new_state = TRAIN
             else:
                 predicted = ((gen >> 13) ^ (gen >> 14)) & 1
-                if predicted == decided:
-                    gen = ((gen << 1) | decided) & 0x7FFF
-                    verified += 1
-                    if verified >= cfg.train_verify:
-                        new_state = TRAIN
-                else:
-                    seeded = 0
-                    verified = 0
+                gen = ((gen << 1) | predicted) & 0x7FFF
+                verified += 1
+                if predicted != decided:
+                    failed += 1
+                if failed > cfg.train_mismatch:
+                    drop = True
+                elif verified >= cfg.train_verify:
+                    new_state = TRAIN
+            if drop:
+                seeded = verified = failed = 0
+                inverted ^= 1
+                seed_drops += 1
         elif state == TRAIN:
             if in_state >= cfg.train_min and mse < thr_hand:
                 new_state = DATA
@@ -578,6 +598,8 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
             state = new_state
             in_state = 0
             ticks = 0
+            if state == SYNC:
+                seeded = verified = failed = inverted = 0
         state_hist = [state_hist[1], state_hist[2], state]
         blw_hist = [blw_hist[1], blw_hist[2], blw]
         if trace_every and k % trace_every == 0:
@@ -618,6 +640,7 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
         "ffe": c.copy(),
         "dfe": b.copy(),
         "projections": projections,
+        "seed_drops": seed_drops,
         "rejections": rejections,
         "trace": trace,
         "errors": errors,
