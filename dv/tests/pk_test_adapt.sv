@@ -1,12 +1,14 @@
 // TAIL SECTIONS, ADAPTATION AND PROPOSALS
 
 localparam bit [31:0] CTRL_ADAPT = (32'd1 << CTRL_ADAPT_EN) | (32'd1 << CTRL_SNAP_EN);
-localparam bit [5:0] AD_FFE = 6'h01;
-localparam bit [5:0] AD_DFE = 6'h02;
-localparam bit [5:0] AD_GAIN = 6'h04;
-localparam bit [5:0] AD_POLE = 6'h08;
-localparam bit [5:0] AD_BLIND = 6'h10;
-localparam bit [5:0] AD_TRACK = 6'h20;
+localparam bit [7:0] AD_FFE = 8'h01;
+localparam bit [7:0] AD_DFE = 8'h02;
+localparam bit [7:0] AD_GAIN = 8'h04;
+localparam bit [7:0] AD_POLE = 8'h08;
+localparam bit [7:0] AD_BLIND = 8'h10;
+localparam bit [7:0] AD_TRACK = 8'h20;
+localparam bit [7:0] AD_DFE_HOLD = 8'h40;
+localparam bit [7:0] AD_GEAR_TRAIN = 8'h80;
 localparam bit [2:0] TAILS_ALL = 3'b111;
 
 // FIELD WORDS
@@ -16,7 +18,7 @@ function automatic bit [31:0] tail_word(input int n1, input int n2, input int nb
       (32'(sat_limit) << 24);
 endfunction
 
-function automatic bit [31:0] adapt_word(input bit [5:0] flags, input int gain_start = 0,
+function automatic bit [31:0] adapt_word(input bit [7:0] flags, input int gain_start = 0,
                                          input int pole_start = 0);
   return 32'(flags) | (32'(gain_start) << 8) | (32'(pole_start) << 16);
 endfunction
@@ -93,7 +95,7 @@ task automatic gears_default();
 endtask
 
 // Configuration and initial bank of a blind start, committed while restart holds
-task automatic adapt_configure(input int cursor, input bit [5:0] flags);
+task automatic adapt_configure(input int cursor, input bit [7:0] flags);
   wr(R_CTRL, CTRL_ADAPT | (32'd1 << CTRL_RESTART));
   wr(R_MSE_CFG, 4);
   wr(R_AGC_LEN, 768);
@@ -128,14 +130,35 @@ task automatic report_engine();
 endtask
 
 // START-UP
-// Blind two-level start from a single cursor tap through every state to lock, on a benign channel
+// Cold start from a single cursor tap through every state to lock, on a benign channel. The DFE
+// is held through BLIND and SYNC, the gears count from TRAIN and SYNC tolerates a few failed
+// predictions.
 task automatic test_adapt_startup();
   bit [31:0] d;
+  bit dfe_moved = 0;
+  bit gear_early = 0;
+  bit [7:0] seen = 0;
   src_init(plus_int("CH", 4), 0.002);
   reset_dut();
-  adapt_configure(plus_int("CURSOR", START_CURSOR), AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK);
+  adapt_configure(plus_int("CURSOR", START_CURSOR), AD_FFE | AD_DFE | AD_GAIN | AD_POLE |
+                  AD_BLIND | AD_TRACK | AD_DFE_HOLD | AD_GEAR_TRAIN);
+  wr(R_TRAIN_CFG, (32'd4 << 24) | (32'd32 << 16) | 32'd1024);
+  apply_overrides();
   start_link(8000, plus_int("CTRL", CTRL_ADAPT));
-  expect_lock(plus_int("LOCK_WITHIN", 9000) * len_scale);
+  while (model.seq_state <= SEQ_SYNC && model.n_dec < 12000) begin
+    seen[model.seq_state] = 1;
+    wait_decisions(1);
+    for (int j = 0; j < 16; j++) if (model.bank_a[W_DFE+j] != 0) dfe_moved = 1;
+    if (model.adapt_c != 0) gear_early = 1;
+    if (model.n_dec % 64 == 0) read_status(d);
+  end
+  if (model.seq_state != SEQ_TRAIN) fail("SYNC did not hand over to TRAIN");
+  for (int st = SEQ_AGC; st <= SEQ_SYNC; st++)
+    if (!seen[st]) fail($sformatf("state %0d was never seen on the way to TRAIN", st));
+  if (dfe_moved) fail("the DFE moved before TRAIN with DFE_HOLD set");
+  if (gear_early) fail("the gear count ran before TRAIN with GEAR_TRAIN set");
+  $display("[tb] TRAIN after %0d decisions, %0d seeds dropped", model.n_dec, model.n_seed_drops);
+  expect_lock(plus_int("LOCK_WITHIN", 9000) * len_scale, 0);
   capture_read();
   for (int i = 0; i < 10; i++) begin
     wait_decisions(40);
@@ -215,6 +238,51 @@ task automatic wait_reject(input int max_decisions, output bit seen);
   end
 endtask
 
+// The rejected proposal must carry a pole outside the region, or the rejection proves nothing
+task automatic check_rejected_poles(input int rmax);
+  int p[4];
+  p = model.last_reject_poles;
+  if (region_ok(p[0], p[1], p[2], p[3], rmax, BIQUAD != 0))
+    fail($sformatf("the rejected proposal of symbol %0d has its poles inside rmax",
+                   model.last_reject_prop_k));
+  else
+    $display("[tb] proposal of symbol %0d rejected at boundary %0d, p1 %0d p2 %0d against rmax %0d",
+             model.last_reject_prop_k, model.last_reject_k, p[0], p[1], rmax);
+endtask
+
+// Lock must come back within the given decisions of the last rollback, after the hold dropped it
+task automatic expect_relock(input int max_decisions);
+  bit [31:0] st;
+  longint from = model.last_rb_dec;
+  if (from < 0) begin
+    fail("no rollback landed");
+    return;
+  end
+  while (!model.lock && model.n_dec - from < max_decisions) begin
+    read_status(st);
+    wait_decisions(2);
+  end
+  if (!model.lock)
+    fail($sformatf("lock not back within %0d decisions of the rollback", max_decisions));
+  else
+    $display("[tb] lock back %0d decisions after the rollback of boundary %0d",
+             model.n_dec - from, model.last_rb_k);
+  read_status(st);
+endtask
+
+// Tracking goes on after the relock, with the status and the counters read as it runs
+task automatic track_after_relock(input int decisions);
+  bit [31:0] d;
+  for (int i = 0; i < decisions / 50; i++) begin
+    wait_decisions(50);
+    read_status(d);
+  end
+  capture_read();
+  read_monitors();
+  report_engine();
+  if (!model.lock) fail("lock lost again while tracking after the recovery");
+endtask
+
 // The first rejected proposal is caught at its boundary, the rollback lands at the next one and
 // the link locks again once the step is over
 task automatic test_adapt_recovery();
@@ -232,49 +300,83 @@ task automatic test_adapt_recovery();
   end else begin
     reject_k = model.last_reject_k;
     prop_k = model.last_reject_prop_k;
+    check_rejected_poles('h3FE000);
     channel_case("channels/ch04.txt");
     wait_cycles(40);
     if (model.last_rb_k != reject_k + 1)
       fail($sformatf("rejected at boundary %0d, rollback at %0d", reject_k, model.last_rb_k));
     if (model.last_rb_k - prop_k > 4)
       fail($sformatf("proposal of symbol %0d restored at boundary %0d", prop_k, model.last_rb_k));
+    if (model.lock) fail("lock still high after the rollback");
     qrd(R_EVENT, d);
     qrd(12'(R_CNT + 4 * CNT_REJECT), d);
     qrd(12'(R_CNT + 4 * CNT_ROLLBACK), d);
-    expect_lock(2000, 0);
+    expect_relock(2000);
   end
 
   // tracking goes on from the restored bank
-  wait_decisions(300 * len_scale);
-  capture_read();
-  read_monitors();
-  report_engine();
+  track_after_relock(600 * len_scale);
   min_decisions = 1000;
 endtask
 
 // CORNER CASES
-// The channel's tail pole lies beyond rmax, so in project mode the adapted pole rides the boundary
+// The first section's pole sits on the channel's high-pass pole, and rmax is programmed below
+// it. In project mode the adapted pole then rides the boundary while the other poles adapt on.
+localparam int PROJECT_RMAX = 'h3F8000;
+
+// S takes A, and the poles read back must lie inside the region. Returns whether p1 sat on rmax.
+task automatic capture_poles(input int rmax, output bit on_bound);
+  bit [31:0] d;
+  int p[4];
+  capture_read();
+  for (int q = 0; q < 4; q++) begin
+    rd(12'(R_SHADOW + 4 * (W_P1 + q)), d);
+    p[q] = int'(sext(longint'(d[23:0]), 24));
+  end
+  if (!region_ok(p[0], p[1], p[2], p[3], rmax, BIQUAD != 0))
+    fail($sformatf("captured poles outside the region: p1 %0d p2 %0d a1 %0d a2 %0d", p[0], p[1],
+                   p[2], p[3]));
+  on_bound = (p[0] == rmax);
+endtask
+
 task automatic test_adapt_project();
   bit [31:0] d;
-  pole_track_link(0, 'h3FE000);
-  channel_case(hp_step_case);
-  for (int i = 0; i < 40 * len_scale; i++) begin
+  bit on_bound;
+  int rmax = plus_int("RMAX", PROJECT_RMAX);
+  int on_bound_seen = 0;
+  int others[3];
+  bit others_moved = 0;
+  longint rides_0;
+  pole_track_link(0, rmax);
+  if (model.bank_a[W_P1] != rmax) fail("the rmax change left p1 off the boundary");
+  for (int q = 0; q < 3; q++) others[q] = model.bank_a[W_P2+q];
+  rides_0 = model.rides;
+  for (int i = 0; i < 30 * len_scale; i++) begin
     wait_decisions(100);
     read_status(d);
-    if (model.rides > 300) break;
+    if (i % 5 == 4) begin
+      capture_poles(rmax, on_bound);
+      if (on_bound) on_bound_seen++;
+    end
+    if (model.n_project >= 100 && model.rides - rides_0 >= 1000 && on_bound_seen >= 2) break;
   end
-  capture_read();
+  capture_poles(rmax, on_bound);
+  if (on_bound) on_bound_seen++;
+  for (int q = 0; q < 3; q++) if (model.bank_a[W_P2+q] != others[q]) others_moved = 1;
   qrd(12'(R_CNT + 4 * CNT_PROJECT), d);
+  if (d == 0) fail("CNT_PROJECT did not count");
   read_monitors();
   report_engine();
   if (model.n_project == 0) fail("no proposal was projected");
-  if (model.rides == 0) fail("the pole never reached rmax");
+  if (model.rides - rides_0 == 0) fail("the pole never rode rmax");
+  if (on_bound_seen == 0) fail("no captured bank held p1 on rmax");
+  if (!others_moved) fail("the other poles did not adapt while p1 rode the boundary");
   if (model.n_reject != 0) fail("a proposal was rejected in project mode");
   min_decisions = 1000;
 endtask
 
 // Biquad poles at a repeated real root, then a complex pair and distinct real roots next to it,
-// each adapted from there
+// each adapted from there. Adaptation itself must carry the roots through the repeated root.
 task automatic test_adapt_biquad_merge();
   real roots[3] = '{0.90, 0.90, 0.90};
   real a2_offsets[3] = '{0.0, 0.0004, -0.0004};
@@ -286,6 +388,7 @@ task automatic test_adapt_biquad_merge();
   wr(R_GEAR_POLE, gear_word(16, 16, 16, 16));
   wr(R_GEAR_GAIN, gear_word(16, 16, 16, 16));
   apply_overrides();
+  model.trace_bank = plus_int("TRACE_BANK", 0);
   qwr(R_CTRL, CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
   for (int r = 0; r < 3; r++) begin
     bank_buf = link_words;
@@ -298,14 +401,21 @@ task automatic test_adapt_biquad_merge();
   end
   read_monitors();
   report_engine();
+  $display("[tb] %0d of the discriminant sign changes came from adapted proposals",
+           model.disc_adapt_changes);
   if (model.disc_sign_changes < 2) fail("the biquad roots never crossed the repeated root twice");
+  if (model.disc_adapt_changes < 2)
+    fail("adaptation did not carry the roots through the repeated root and back");
   min_decisions = 1000;
 endtask
 
-// An impulse burst while TRAIN hands over to DATA, with the freeze on
+// Impulse bursts around the hand-over, with the freeze on. The first ends just before the
+// earliest hand-over and delays it, the second starts with the first DATA symbol, before lock.
 task automatic test_adapt_impulse_handover();
   bit [31:0] d;
   int min_train = 1024;
+  longint frozen_0;
+  longint handover_dec;
   src_init(4, 0.002);
   reset_dut();
   adapt_configure(START_CURSOR, AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK);
@@ -324,20 +434,41 @@ task automatic test_adapt_impulse_handover();
     wait_decisions(2);
     read_status(d);
   end
+
+  // the second burst meets the first decision-directed symbols
+  while (model.seq_state == SEQ_TRAIN && model.n_dec < 20000) @(negedge clk);
+  if (model.seq_state != SEQ_DATA) begin
+    fail($sformatf("TRAIN did not hand over to DATA, state %0d", model.seq_state));
+  end else begin
+    handover_dec = model.n_dec;
+    if (model.lock) fail("lock was already high at the hand-over");
+    frozen_0 = model.n_frozen;
+    u_src.trigger_impulse(0.6, 8);
+    for (int i = 0; i < 10; i++) begin
+      wait_decisions(2);
+      read_status(d);
+    end
+    if (model.n_frozen == frozen_0) fail("the burst after the hand-over froze no update");
+    if (model.seq_state != SEQ_DATA) fail("the burst after the hand-over left DATA");
+  end
   expect_lock(6000, 0);
+  $display("[tb] lock %0d decisions after the hand-over", model.n_dec - handover_dec);
   wait_decisions(200);
   capture_read();
   read_monitors();
   report_engine();
   if (model.n_frozen == 0) fail("the burst froze no update");
+  if (u_src.impulses != 2) fail("the bursts were not both sent");
   min_decisions = 2000;
 endtask
 
-// A commit written while the rollback of a rejected proposal is armed waits one boundary
+// A rejected proposal arms a rollback. While it is armed a coefficient is written to S and a
+// commit is requested, so the commit meets the rollback at its boundary and waits one boundary.
 task automatic test_adapt_commit_rollback();
   bit [31:0] d;
   bit seen;
   int reject_k;
+  int commit_rb;
   pole_track_link(1, 'h3FE000);
   bank_buf = link_words;
   scale_ffe(63, 64);
@@ -348,7 +479,19 @@ task automatic test_adapt_commit_rollback();
     fail("no proposal was rejected");
   end else begin
     reject_k = model.last_reject_k;
+    commit_rb = int'(model.n_commit_behind_rb);
+    check_rejected_poles('h3FE000);
+    if (!model.rb_armed) fail("the rejection armed no rollback");
+
+    // a coefficient write and the commit while the rollback is armed
+    bank_buf[W_DFE] = bank_buf[W_DFE] + 'h400;
+    wr(12'(R_SHADOW + 4 * W_DFE), 32'(bank_buf[W_DFE]) & 32'hFF_FFFF);
+    if (!model.rb_armed) fail("the coefficient write came after the rollback landed");
     wr(R_CMD, 32'd1 << CMD_COMMIT);
+    if (!model.rb_armed) fail("the commit came after the rollback landed");
+
+    // S is locked while the commit is pending, so this write gets PSLVERR
+    u_apb.expect_error(1, 12'(R_SHADOW + 4 * (W_DFE + 1)), 32'h12345);
     channel_case("channels/ch04.txt");
     for (int i = 0; i < 4; i++) begin
       wait_cycles(14);
@@ -356,15 +499,18 @@ task automatic test_adapt_commit_rollback();
     end
     rd(R_EVENT, d);
     if (model.last_rb_k != reject_k + 1) fail("the rollback did not land at the next boundary");
+    while (model.commit_pend) @(negedge clk);
+    if (model.n_commit_behind_rb != commit_rb + 1)
+      fail("the commit did not meet the rollback at its boundary");
+    if (model.last_commit_k != model.last_rb_k + 1)
+      fail($sformatf("rollback at boundary %0d, commit at %0d", model.last_rb_k,
+                     model.last_commit_k));
     wait_decisions(4);
     read_status(d);
     qrd(R_EVENT, d);
+    expect_relock(2000);
   end
-  expect_lock(2000, 0);
-  wait_decisions(200);
-  capture_read();
-  read_monitors();
-  report_engine();
+  track_after_relock(600 * len_scale);
   min_decisions = 1000;
 endtask
 
@@ -399,6 +545,10 @@ task automatic test_tail_sat_limit();
   bank_buf = link_words;
   write_shadow();
   commit_and_wait(1);
+  for (int i = 0; i < 4; i++) begin
+    wait_cycles(9);
+    rd(R_EVENT, d);
+  end
   qwr(R_CTRL, CTRL_RUN);
   wait_snapshot(1500);
   qwr(R_CTRL, CTRL_RUN & ~(32'd1 << CTRL_SNAP_EN));

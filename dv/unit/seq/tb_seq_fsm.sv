@@ -69,6 +69,7 @@ module tb_seq_fsm (
   logic [19:0] cfg_agc_len;
   logic [15:0] cfg_train_min;
   logic [7:0] cfg_train_verify;
+  logic [7:0] cfg_train_mismatch;
   logic [5*24-1:0] cfg_budget;
   logic dec_strobe;
   logic [PK_SYM_W-1:0] dec_symbol;
@@ -114,6 +115,7 @@ module tb_seq_fsm (
       .cfg_agc_len           (cfg_agc_len),
       .cfg_train_min         (cfg_train_min),
       .cfg_train_verify      (cfg_train_verify),
+      .cfg_train_mismatch    (cfg_train_mismatch),
       .cfg_budget            (cfg_budget),
       .dec_strobe            (dec_strobe),
       .dec_symbol            (dec_symbol),
@@ -169,7 +171,9 @@ module tb_seq_fsm (
   longint m_mse;
   int m_count;
   int m_seed;
-  int m_verify;
+  int m_verify;  // predictions made on the current seed
+  int m_fail;  // of them failed
+  bit m_inv;  // seed polarity inverted
   bit [PK_PRBS_ORDER-1:0] m_prbs;
   bit m_lock;
   bit m_armed;
@@ -185,6 +189,9 @@ module tb_seq_fsm (
   longint m_entry_by;
   bit m_deadline_on;
   longint m_deadline;
+  longint m_deadline_lo;  // earliest timeout cycle, below m_deadline after a budget write
+  longint m_entry_cyc;
+  int m_budget_used;
   longint m_last_dec;
   bit m_wdog_q;
   bit x_mse_valid;
@@ -208,6 +215,9 @@ module tb_seq_fsm (
   int cov_rollback;
   int cov_rollback_meet;
   int cov_resync;
+  int cov_zero_seed;
+  int cov_inverted_sync;
+  int cov_tolerated;
 
   function automatic bit prbs_next(bit [PK_PRBS_ORDER-1:0] state);
     return state[PK_PRBS_ORDER-1] ^ state[PK_PRBS_ORDER-2];
@@ -262,6 +272,8 @@ module tb_seq_fsm (
     m_count = 0;
     m_seed = 0;
     m_verify = 0;
+    m_fail = 0;
+    m_inv = 0;
     m_prbs = '0;
     m_lock = 0;
     m_armed = 0;
@@ -280,8 +292,28 @@ module tb_seq_fsm (
   task automatic set_deadline(longint entry);
     int b;
     b = budget_of(m_state);
+    m_entry_cyc = entry;
+    m_budget_used = b;
     m_deadline_on = (b != 0) && !(m_state == PK_SEQ_DATA && m_data_locked);
     m_deadline = entry + longint'(b) * PK_PRESCALE;
+    m_deadline_lo = m_deadline;
+  endtask
+
+  // A budget written in mid-state applies from the cycle after the write. When the state has
+  // already used it up, the timeout may come in either of the next two cycles.
+  task automatic budget_written(longint now);
+    int b;
+    b = budget_of(m_state);
+    if (b == m_budget_used || m_entry_pend) return;
+    m_budget_used = b;
+    if (m_state == PK_SEQ_DATA && !m_deadline_on && m_data_locked) return;
+    m_deadline_on = (b != 0);
+    m_deadline = m_entry_cyc + longint'(b) * PK_PRESCALE;
+    m_deadline_lo = m_deadline;
+    if (m_deadline <= now + 1) begin
+      m_deadline_lo = now;
+      m_deadline = now + 2;
+    end
   endtask
 
   task automatic enter(int state, longint now);
@@ -289,6 +321,8 @@ module tb_seq_fsm (
     m_count = 0;
     m_seed = 0;
     m_verify = 0;
+    m_fail = 0;
+    if (state == PK_SEQ_SYNC) m_inv = 0;
     m_entry_pend = 1;
     m_entry_by = now + LAG;
     m_deadline_on = 0;
@@ -318,17 +352,39 @@ module tb_seq_fsm (
       PK_SEQ_BLIND:
       if (m_count >= dwell() && m_mse < longint'(cfg_thr_blind)) enter(PK_SEQ_SYNC, now);
       PK_SEQ_SYNC: begin
+        bit drop;
+        bit seed_bit;
+        drop = 0;
+        seed_bit = dec_bit ^ m_inv;
         if (m_seed < PK_PRBS_ORDER) begin
-          m_prbs = {m_prbs[PK_PRBS_ORDER-2:0], dec_bit};
+          m_prbs = {m_prbs[PK_PRBS_ORDER-2:0], seed_bit};
           m_seed++;
-          if (m_seed == PK_PRBS_ORDER && cfg_train_verify == 0) enter(PK_SEQ_TRAIN, now);
-        end else if (dec_bit == pred) begin
-          m_prbs = {m_prbs[PK_PRBS_ORDER-2:0], dec_bit};
-          m_verify++;
-          if (m_verify >= int'(cfg_train_verify)) enter(PK_SEQ_TRAIN, now);
+          if (m_seed == PK_PRBS_ORDER) begin
+            if (m_prbs == '0) begin
+              drop = 1;
+              cov_zero_seed++;
+            end else if (cfg_train_verify == 0) begin
+              enter(PK_SEQ_TRAIN, now);
+            end
+          end
         end else begin
-          m_seed   = 0;
+          // after the seed the generator runs on its own
+          m_prbs = {m_prbs[PK_PRBS_ORDER-2:0], pred};
+          m_verify++;
+          if (pred != seed_bit) m_fail++;
+          if (m_fail > int'(cfg_train_mismatch)) begin
+            drop = 1;
+          end else if (m_verify >= int'(cfg_train_verify)) begin
+            if (m_fail > 0) cov_tolerated++;
+            if (m_inv) cov_inverted_sync++;
+            enter(PK_SEQ_TRAIN, now);
+          end
+        end
+        if (drop) begin
+          m_seed = 0;
           m_verify = 0;
+          m_fail = 0;
+          m_inv = !m_inv;
           cov_resync++;
         end
       end
@@ -438,6 +494,8 @@ module tb_seq_fsm (
       return;
     end
 
+    if (m_state >= PK_SEQ_AGC && m_state <= PK_SEQ_DATA) budget_written(cyc);
+
     // Exact checks of this cycle
     if (seq_mse_valid == x_mse_valid) passed++;
     else fail($sformatf("MSE update %b, expected %b", seq_mse_valid, x_mse_valid));
@@ -466,8 +524,10 @@ module tb_seq_fsm (
       if (!seq_lock) passed++;
       else fail("lock with an expired watchdog");
     if (seq_timeout_evt) begin
-      if (m_deadline_on && cyc == m_deadline) passed++;
-      else fail($sformatf("timeout, budget end %0d (%b)", m_deadline, m_deadline_on));
+      if (m_deadline_on && cyc >= m_deadline_lo && cyc <= m_deadline) passed++;
+      else
+        fail($sformatf("timeout in state %0d, budget end %0d (%b), budget %0d", m_state, m_deadline,
+                       m_deadline_on, budget_of(m_state)));
       if (seq_restart_pulse == cfg_auto_restart) passed++;
       else fail("internal restart differs from AUTO_RESTART");
       cov_timeout++;
@@ -661,6 +721,7 @@ module tb_seq_fsm (
     cfg_agc_len <= 20'd8;
     cfg_train_min <= 16'd20;
     cfg_train_verify <= 8'd10;
+    cfg_train_mismatch <= 8'd0;
     cfg_budget <= '0;
   endtask
 
@@ -827,14 +888,15 @@ module tb_seq_fsm (
     decide_until(PK_SEQ_SYNC, 100, PK_SYM_TRAIN_LO, 0);
     expect_state(PK_SEQ_SYNC, "SYNC once the MSE drops");
 
-    // SYNC: a wrong bit in verification seeds again
+    // SYNC: a wrong bit in verification drops the seed and inverts the polarity, so the next
+    // seed fails as well and the one after it verifies
     prbs_make(16'h3A5C);
     send_prbs(PK_PRBS_ORDER + 5);
     decide(prbs_symbol(!prbs_bits[prbs_pos]), 0);
     prbs_pos++;
-    send_prbs(PK_PRBS_ORDER + 9);
-    expect_state(PK_SEQ_SYNC, "SYNC one prediction short");
-    send_prbs(1);
+    send_prbs(PK_PRBS_ORDER);
+    expect_state(PK_SEQ_SYNC, "SYNC on the inverted seed");
+    for (int i = 0; i < 200 && m_state == PK_SEQ_SYNC; i++) send_prbs(1);
     expect_state(PK_SEQ_TRAIN, "TRAIN after VERIFY correct predictions");
 
     // TRAIN: the reference follows the sequence
@@ -869,6 +931,74 @@ module tb_seq_fsm (
     check(cov_req > 0, "MSE cause after the hysteresis");
     decide_n(60, 4, 0);
     expect_lock(1, "lock returns");
+  endtask
+
+  // Decisions stuck at one level, an inverted far end and predictions failing up to MISMATCH
+  task automatic case_sync_rules();
+    int ref_ok;
+    int errs;
+    begin_case("SYNC seeds, polarity and mismatch");
+
+    // A seed across a change of level can predict a run of equal bits, so VERIFY must be
+    // longer than the longest run of the sequence (14) for a stuck receiver to stay in SYNC.
+    for (int level = 0; level < 2; level++) begin
+      defaults();
+      cfg_train_verify <= 8'd64;
+      restart(2);
+      for (int i = 0; i < 8; i++) decide(1, 0);
+      decide_until(PK_SEQ_SYNC, 200, PK_SYM_TRAIN_LO, 0);
+      expect_state(PK_SEQ_SYNC, "SYNC");
+      decide_n(150, (level == 0) ? PK_SYM_TRAIN_LO : PK_SYM_TRAIN_HI, 0);
+      expect_state(PK_SEQ_SYNC, "SYNC with decisions stuck at one level");
+    end
+    check(cov_zero_seed >= 4, $sformatf("%0d zero seeds dropped", cov_zero_seed));
+    defaults();
+
+    // the far end equalized upside down: the inverted seed holds the true sequence
+    restart(2);
+    for (int i = 0; i < 8; i++) decide(1, 0);
+    decide_until(PK_SEQ_SYNC, 200, PK_SYM_TRAIN_LO, 0);
+    prbs_make(16'h1C3B);
+    for (int i = 0; i < 300 && m_state == PK_SEQ_SYNC; i++) begin
+      decide(prbs_symbol(!prbs_bits[prbs_pos]), 0);
+      prbs_pos++;
+    end
+    expect_state(PK_SEQ_TRAIN, "TRAIN on an inverted far end");
+    check(cov_inverted_sync > 0, "synchronized with the inverted polarity");
+    ref_ok = 0;
+    for (int i = 0; i < 12; i++) begin
+      wait_until(last_dec + LAG + 1);
+      tick();
+      if (seq_ref_sym == prbs_symbol(prbs_bits[prbs_pos])) ref_ok++;
+      decide(prbs_symbol(!prbs_bits[prbs_pos]), 0);
+      prbs_pos++;
+    end
+    check(ref_ok == 12, $sformatf("true reference after an inverted sync in %0d of 12", ref_ok));
+
+    // MISMATCH failed predictions are tolerated, one more drops the seed
+    for (int trial = 0; trial < 2; trial++) begin
+      cfg_train_verify <= 8'd40;
+      cfg_train_mismatch <= 8'd3;
+      restart(2);
+      for (int i = 0; i < 8; i++) decide(1, 0);
+      decide_until(PK_SEQ_SYNC, 200, PK_SYM_TRAIN_LO, 0);
+      prbs_make(16'h2A61 + trial);
+      send_prbs(PK_PRBS_ORDER);
+      errs = 0;
+      for (int i = 0; i < 39; i++) begin
+        bit flip;
+        flip = (i % 9 == 4) && errs < 3 + trial;
+        if (flip) errs++;
+        decide(prbs_symbol(prbs_bits[prbs_pos] ^ flip), 0);
+        prbs_pos++;
+      end
+      expect_state(PK_SEQ_SYNC, "SYNC one prediction short");
+      send_prbs(1);
+      if (trial == 0) expect_state(PK_SEQ_TRAIN, "TRAIN with MISMATCH failed predictions");
+      else expect_state(PK_SEQ_SYNC, "SYNC after one failed prediction more than MISMATCH");
+    end
+    check(cov_tolerated > 0, "synchronized with failed predictions");
+    defaults();
   endtask
 
   task automatic case_sync_no_verify();
@@ -1324,6 +1454,7 @@ module tb_seq_fsm (
     case_restart();
     case_walk();
     case_sync_no_verify();
+    case_sync_rules();
     stage = 2;
   end
 
@@ -1385,6 +1516,9 @@ module tb_seq_fsm (
     cover_item("rollbacks", cov_rollback, 40);
     cover_item("rollbacks meeting a decision", cov_rollback_meet, 5);
     cover_item("seeding restarted", cov_resync, 5);
+    cover_item("zero seeds dropped", cov_zero_seed, 4);
+    cover_item("synchronizations with the inverted polarity", cov_inverted_sync, 1);
+    cover_item("synchronizations with failed predictions", cov_tolerated, 1);
     $display("seq part: %0d timeouts, %0d rollbacks, %0d requests, %0d lock", cov_timeout,
              cov_rollback, cov_req, cov_lock_up);
     done = 1'b1;
