@@ -28,6 +28,8 @@ module pk_ec (
   localparam integer HIST_BITS = PK_EC_HIST * PK_LEV_W;
   localparam integer HIST_IDX_W = 7;
   localparam integer ROW_BITS = PK_EC_LANES * PK_EC_CW;
+  localparam integer EST_ROW_BITS = PK_EC_LANES * PK_EC_VW;
+  localparam integer V_LSB = PK_EC_CW - PK_EC_VW;  // v = floor(h / 2^8)
   localparam integer DIFF_W = PK_EC_EST_W + 2;  // 16 x - estimate + 1
   localparam integer RES_FULL_W = DIFF_W - 1;
   localparam integer UPD_W = PK_EC_CW + 1;
@@ -44,7 +46,7 @@ module pk_ec (
   localparam [PK_RES_W-1:0] RES_MIN = {1'b1, {(PK_RES_W - 1) {1'b0}}};
   localparam [PK_EC_CW-1:0] COEF_MAX = {1'b0, {(PK_EC_CW - 1) {1'b1}}};
   localparam [PK_EC_CW-1:0] COEF_MIN = {1'b1, {(PK_EC_CW - 1) {1'b0}}};
-  localparam [PK_EC_CW-1:0] STEP_TOP = {1'b1, {(PK_EC_CW - 1) {1'b0}}};  // 2^15, shift 0
+  localparam [PK_EC_DELTA_W-1:0] STEP_TOP = {1'b1, {(PK_EC_DELTA_W - 1) {1'b0}}};  // 2^15, shift 0
   localparam signed [DIFF_W-1:0] DIFF_ONE = 1;
   localparam [PK_LEV_W-2:0] MAG_ONE = 1;
 
@@ -72,14 +74,14 @@ module pk_ec (
 
   // SHIFT-AND-ADD PRODUCT OF A COEFFICIENT AND A LEVEL
   function [PK_EC_PROD_W-1:0] ec_prod;
-    input [PK_EC_CW-1:0] coef;
+    input [PK_EC_VW-1:0] coef;
     input [PK_LEV_W-1:0] level;
     reg [PK_LEV_W-2:0] mag;
     reg [PK_EC_PROD_W-1:0] term;
     reg [PK_EC_PROD_W-1:0] acc;
     begin
       mag = level[PK_LEV_W-1] ? (~level[PK_LEV_W-2:0] + MAG_ONE) : level[PK_LEV_W-2:0];
-      term = {{(PK_EC_PROD_W - PK_EC_CW) {coef[PK_EC_CW-1]}}, coef};
+      term = {{(PK_EC_PROD_W - PK_EC_VW) {coef[PK_EC_VW-1]}}, coef};
       acc = (mag[0] ? term : {PK_EC_PROD_W{1'b0}}) +
           (mag[1] ? (term << 1) : {PK_EC_PROD_W{1'b0}}) +
           (mag[2] ? (term << 2) : {PK_EC_PROD_W{1'b0}});
@@ -101,8 +103,8 @@ module pk_ec (
   reg ec_phase_q;  // phase of the next sample
   reg [PK_EC_EST_W-1:0] ec_est_even_q;  // estimate over past symbols, per phase
   reg [PK_EC_EST_W-1:0] ec_est_odd_q;
-  reg [PK_EC_CW-1:0] ec_tap0_even_q;  // tap 0 as updated by the last sweep of the phase
-  reg [PK_EC_CW-1:0] ec_tap0_odd_q;
+  reg [PK_EC_VW-1:0] ec_tap0_even_q;  // v of tap 0 as updated by the last sweep of the phase
+  reg [PK_EC_VW-1:0] ec_tap0_odd_q;
   reg [PK_EC_PROD_W-1:0] ec_newest_q;  // tap 0 times the newest level
   wire [PK_EC_EST_W-1:0] ec_est_sel;
   // The lowest bit of the difference is dropped by the halving.
@@ -126,7 +128,7 @@ module pk_ec (
   reg ec_upd_en_q;
   reg ec_upd_pos_q;
   reg ec_upd_neg_q;
-  reg [PK_EC_CW-1:0] ec_upd_step_q;
+  reg [PK_EC_DELTA_W-1:0] ec_upd_step_q;
 
   // SWEEP ISSUE
   reg ec_swp_act_q;
@@ -150,6 +152,7 @@ module pk_ec (
   wire ec_s1_last;
   wire ec_s1_write;
   reg [ROW_BITS-1:0] ec_s1_new;
+  reg [EST_ROW_BITS-1:0] ec_s1_est_coef;
   reg [PK_EC_LANES-1:0] ec_s1_sat;
   reg [PK_EC_LANES*PK_LEV_W-1:0] ec_s1_est_lev;
   reg ec_swp_sat_q;  // saturation of the sample being updated
@@ -158,7 +161,7 @@ module pk_ec (
   reg ec_s2_valid_q;
   reg ec_s2_first_q;
   reg ec_s2_phase_q;
-  reg [ROW_BITS-1:0] ec_s2_coef_q;
+  reg [EST_ROW_BITS-1:0] ec_s2_coef_q;
   reg [PK_EC_LANES*PK_LEV_W-1:0] ec_s2_lev_q;
   reg ec_s3_valid_q;
   reg ec_s3_first_q;
@@ -281,7 +284,7 @@ module pk_ec (
       ec_upd_en_q   <= 1'b0;
       ec_upd_pos_q  <= 1'b0;
       ec_upd_neg_q  <= 1'b0;
-      ec_upd_step_q <= {PK_EC_CW{1'b0}};
+      ec_upd_step_q <= {PK_EC_DELTA_W{1'b0}};
     end else if (dp_restart) begin
       ec_phase_q    <= 1'b0;
       ec_gear_cnt_q <= {PK_EC_GEAR_CNT_W{1'b0}};
@@ -369,6 +372,7 @@ module pk_ec (
       reg level_neg;
       reg step_up;
       reg step_down;
+      reg [UPD_W-1:0] delta;
       reg [UPD_W-1:0] sum;
       reg lane_sat;
       reg [PK_EC_CW-1:0] value;
@@ -379,9 +383,10 @@ module pk_ec (
       level_pos = ~level[PK_LEV_W-1] & (|level);
       step_up = ec_upd_en_q & ((ec_upd_pos_q & level_pos) | (ec_upd_neg_q & level_neg));
       step_down = ec_upd_en_q & ((ec_upd_pos_q & level_neg) | (ec_upd_neg_q & level_pos));
-      sum = {coef[PK_EC_CW-1], coef} +
-          (step_up ? {1'b0, ec_upd_step_q} : {UPD_W{1'b0}}) -
-          (step_down ? {1'b0, ec_upd_step_q} : {UPD_W{1'b0}});
+      // Step down as complement plus carry, one add per lane
+      delta = {{(UPD_W - PK_EC_DELTA_W) {1'b0}}, ec_upd_step_q};
+      delta = step_up ? delta : step_down ? ~delta : {UPD_W{1'b0}};
+      sum = {coef[PK_EC_CW-1], coef} + delta + {{(UPD_W - 1) {1'b0}}, step_down};
       lane_sat = sum[UPD_W-1] != sum[UPD_W-2];
       value = lane_sat ? (sum[UPD_W-1] ? COEF_MIN : COEF_MAX) : sum[PK_EC_CW-1:0];
 
@@ -391,6 +396,7 @@ module pk_ec (
       end
 
       ec_s1_new[lane*PK_EC_CW+:PK_EC_CW] = value;
+      ec_s1_est_coef[lane*PK_EC_VW+:PK_EC_VW] = value[PK_EC_CW-1:V_LSB];
       ec_s1_sat[lane] = lane_sat;
 
       // The estimate pairs tap j with the level one place newer than its update level
@@ -406,8 +412,8 @@ module pk_ec (
     if (!rst_n) begin
       ec_swp_sat_q   <= 1'b0;
       ec_sat_evt_q   <= 1'b0;
-      ec_tap0_even_q <= {PK_EC_CW{1'b0}};
-      ec_tap0_odd_q  <= {PK_EC_CW{1'b0}};
+      ec_tap0_even_q <= {PK_EC_VW{1'b0}};
+      ec_tap0_odd_q  <= {PK_EC_VW{1'b0}};
     end else begin
       // A sample cut short by restart counts one cycle after the first restart cycle
       ec_sat_evt_q <= ec_s1_valid_q &
@@ -418,13 +424,13 @@ module pk_ec (
         ec_swp_sat_q <= ec_swp_sat_q | (|ec_s1_sat);
       end
       if (dp_restart) begin
-        ec_tap0_even_q <= {PK_EC_CW{1'b0}};
-        ec_tap0_odd_q  <= {PK_EC_CW{1'b0}};
+        ec_tap0_even_q <= {PK_EC_VW{1'b0}};
+        ec_tap0_odd_q  <= {PK_EC_VW{1'b0}};
       end else if (ec_s1_valid_q && ec_s1_first) begin
         if (ec_s1_row_q[PK_EC_ROW_W-1]) begin
-          ec_tap0_odd_q <= ec_s1_new[PK_EC_CW-1:0];
+          ec_tap0_odd_q <= ec_s1_est_coef[PK_EC_VW-1:0];
         end else begin
-          ec_tap0_even_q <= ec_s1_new[PK_EC_CW-1:0];
+          ec_tap0_even_q <= ec_s1_est_coef[PK_EC_VW-1:0];
         end
       end
     end
@@ -471,13 +477,13 @@ module pk_ec (
 
   always @(posedge clk) begin
     if (ec_s1_valid_q) begin
-      ec_s2_coef_q <= ec_s1_new;
+      ec_s2_coef_q <= ec_s1_est_coef;
       ec_s2_lev_q  <= ec_s1_est_lev;
     end
     if (ec_s2_valid_q) begin
       for (lane = 0; lane < PK_EC_LANES; lane = lane + 1) begin
         ec_s3_prod_q[lane*PK_EC_PROD_W+:PK_EC_PROD_W] <=
-            ec_prod(ec_s2_coef_q[lane*PK_EC_CW+:PK_EC_CW], ec_s2_lev_q[lane*PK_LEV_W+:PK_LEV_W]);
+            ec_prod(ec_s2_coef_q[lane*PK_EC_VW+:PK_EC_VW], ec_s2_lev_q[lane*PK_LEV_W+:PK_LEV_W]);
       end
     end
     if (ec_s3_valid_q) begin

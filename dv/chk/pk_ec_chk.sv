@@ -1,35 +1,69 @@
 // Checker of the echo canceller: residual latency, update sweep, store traffic, window writes and saturation.
 module pk_ec_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        dp_restart,
-    input logic        in_valid,
-    input logic        in_missing,
-    input logic        tx_valid,
-    input logic        regs_ec_wr,
-    input logic        ec_wr_busy,
-    input logic        ec_valid,
-    input logic [15:0] ec_resid,
-    input logic        ec_sat_evt,
-    input logic        ec_smp_take,
-    input logic        ec_res_sat,
-    input logic        ec_swp_act_q,
-    input logic        ec_swp_off_q,
-    input logic        ec_tx_take,
-    input logic        ec_issue,
-    input logic [ 4:0] ec_issue_row,
-    input logic        ec_s1_valid_q,
-    input logic [ 4:0] ec_s1_row_q,
-    input logic        ec_s1_write,
-    input logic        ec_s1_last,
-    input logic [ 5:0] ec_s1_sat,
-    input logic        ec_swp_sat_q,
-    input logic        ec_land,
-    input logic        ec_tx_seen_q,
-    input logic        ec_pend_q
+    input logic         clk,
+    input logic         rst_n,
+    input logic         dp_restart,
+    input logic         in_valid,
+    input logic         in_missing,
+    input logic         tx_valid,
+    input logic         regs_ec_wr,
+    input logic         ec_wr_busy,
+    input logic         ec_valid,
+    input logic [ 15:0] ec_resid,
+    input logic         ec_sat_evt,
+    input logic         ec_smp_take,
+    input logic         ec_res_sat,
+    input logic         ec_swp_act_q,
+    input logic         ec_swp_off_q,
+    input logic         ec_tx_take,
+    input logic         ec_issue,
+    input logic [  4:0] ec_issue_row,
+    input logic         ec_s1_valid_q,
+    input logic [  4:0] ec_s1_row_q,
+    input logic         ec_s1_write,
+    input logic         ec_s1_last,
+    input logic [  5:0] ec_s1_sat,
+    input logic         ec_swp_sat_q,
+    input logic         ec_land,
+    input logic         ec_tx_seen_q,
+    input logic         ec_pend_q,
+    input logic [  7:0] ec_pend_idx_q,
+    input logic [ 15:0] ec_upd_step_q,
+    input logic         ec_upd_en_q,
+    input logic [143:0] ec_s1_coef,
+    input logic [143:0] ec_s1_new,
+    input logic [  7:0] ec_s1_base
 );
 
   localparam int STEPS = 16;
+  localparam int LANES = 6;
+  localparam int CW = 24;  // coefficient S24F23
+  localparam int COEF_MAX = 2 ** (CW - 1) - 1;
+  localparam int COEF_MIN = -(2 ** (CW - 1));
+
+  // A lane moves by the step of its sample or not at all, clamped at the S24F23 bounds,
+  // unless a window write to its tap lands at the same edge.
+  function automatic bit update_in_bounds(input logic [143:0] old_row, input logic [143:0] new_row,
+                                          input logic [15:0] step, input bit enable, input bit land,
+                                          input logic [7:0] land_idx, input logic [7:0] base);
+    bit ok = 1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      int old_value = int'($signed(old_row[lane*CW+:CW]));
+      int new_value = int'($signed(new_row[lane*CW+:CW]));
+      int delta = new_value - old_value;
+      int up = old_value + int'(step);
+      int down = old_value - int'(step);
+      if (land && (land_idx == base + 8'(lane))) continue;
+      if (!enable) begin
+        ok &= delta == 0;
+      end else begin
+        if (up > COEF_MAX) up = COEF_MAX;
+        if (down < COEF_MIN) down = COEF_MIN;
+        ok &= (new_value == old_value) || (new_value == up) || (new_value == down);
+      end
+    end
+    return ok;
+  endfunction
 
   integer chk_errors = 0;
   int rows_since_sample;
@@ -108,6 +142,23 @@ module pk_ec_chk (
   else begin
     chk_errors = chk_errors + 1;
     $error("pk_ec_chk: row written without being read in the cycle before");
+  end
+
+  // UPDATE STEP AND BOUNDS
+  a_step_power :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_upd_en_q |-> $onehot(ec_upd_step_q))
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: update step is not a power of two from 2^0 to 2^15");
+  end
+
+  a_update_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) ec_s1_write |-> update_in_bounds(
+      ec_s1_coef, ec_s1_new, ec_upd_step_q, ec_upd_en_q, ec_land, ec_pend_idx_q, ec_s1_base
+  ))
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: a tap moved by other than one step of its sample");
   end
 
   // WINDOW WRITES
@@ -194,5 +245,11 @@ bind pk_ec pk_ec_chk u_chk (
     .ec_swp_sat_q (ec_swp_sat_q),
     .ec_land      (ec_land),
     .ec_tx_seen_q (ec_tx_seen_q),
-    .ec_pend_q    (ec_pend_q)
+    .ec_pend_q    (ec_pend_q),
+    .ec_pend_idx_q(ec_pend_idx_q),
+    .ec_upd_step_q(ec_upd_step_q),
+    .ec_upd_en_q  (ec_upd_en_q),
+    .ec_s1_coef   (ec_s1_coef),
+    .ec_s1_new    (ec_s1_new),
+    .ec_s1_base   (ec_s1_base)
 );

@@ -63,8 +63,10 @@ localparam integer PK_STATE_W = 32;  // tail state S32F16
 localparam integer PK_STATE_F = 16;
 localparam integer PK_TAIL_OUT_W = PK_STATE_W + 1;  // section output o, F16
 localparam integer PK_EC_TAPS = 96;  // per T/2 phase
-localparam integer PK_EC_CW = 16;  // echo coefficient S16F15
-localparam integer PK_EC_CF = 15;
+localparam integer PK_EC_CW = 24;  // echo coefficient h as stored, S24F23
+localparam integer PK_EC_CF = 23;
+localparam integer PK_EC_VW = 16;  // estimate coefficient v, upper bits of h, S16F15
+localparam integer PK_EC_VF = 15;
 
 // FFE product: (v * c) >>> PK_FFE_PSH gives S25F16, the sum of 32 is exact
 localparam integer PK_FFE_PSH = PK_SMP_F + PK_FFE_CF - PK_LOOP_F;
@@ -150,7 +152,8 @@ localparam integer PK_EC_STEP_W = 4;
 localparam integer PK_EC_ROW_W = 5;  // phase and step
 localparam integer PK_EC_IDX_W = 8;  // coefficient index 96 p + j
 localparam integer PK_EC_HIST = 97;  // transmit levels kept, one behind a late newest symbol
-localparam integer PK_EC_PROD_W = 19;  // h * t
+localparam integer PK_EC_PROD_W = 19;  // v * t
+localparam integer PK_EC_DELTA_W = 16;  // update step 2^(15 - s) in LSBs of h
 localparam integer PK_EC_SUM_W = 22;  // six products
 localparam integer PK_EC_EST_W = 26;  // echo estimate S26F15
 localparam integer PK_EC_GEAR_CNT_W = 19;  // updated samples, saturating

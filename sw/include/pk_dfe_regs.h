@@ -404,7 +404,7 @@
 #define PK_FREEZE_HOLD_LSB 16u
 #define PK_FREEZE_HOLD_W 12u
 
-/* EC_CFG, step shifts SH0 to SH2, gear lengths in units of 1024 updated samples */
+/* EC_CFG, step shifts SH0 to SH2 (step 2^-(SH + 8)), gear lengths in units of 1024 updated samples */
 #define PK_EC_CFG_ADAPT_EN 0u
 #define PK_EC_CFG_ADAPT_EN_MASK 0x00000001u
 #define PK_EC_CFG_FREEZE 1u
@@ -424,33 +424,10 @@
 #define PK_EC_GEAR_UNIT 1024u
 #define PK_EC_CFG_MASK 0xFFFFFFF3u
 
-/* EC_COEF, S16F15, reads sign-extended, one pending write at a time */
+/* EC_COEF, S24F23, reads sign-extended, one pending write at a time */
 #define PK_EC_WORDS 192u
-#define PK_EC_COEF_MASK 0x0000FFFFu
-
-/* EC_CFG, step shifts SH0 to SH2, gear lengths in units of 1024 updated samples */
-#define PK_EC_CFG_ADAPT_EN 0u
-#define PK_EC_CFG_ADAPT_EN_MASK 0x00000001u
-#define PK_EC_CFG_FREEZE 1u
-#define PK_EC_CFG_FREEZE_MASK 0x00000002u
-#define PK_EC_CFG_SH0_LSB 4u
-#define PK_EC_CFG_SH0_MASK 0x000000F0u
-#define PK_EC_CFG_SH1_LSB 8u
-#define PK_EC_CFG_SH1_MASK 0x00000F00u
-#define PK_EC_CFG_SH2_LSB 12u
-#define PK_EC_CFG_SH2_MASK 0x0000F000u
-#define PK_EC_CFG_SH_W 4u
-#define PK_EC_CFG_LEN0_LSB 16u
-#define PK_EC_CFG_LEN0_MASK 0x00FF0000u
-#define PK_EC_CFG_LEN1_LSB 24u
-#define PK_EC_CFG_LEN1_MASK 0xFF000000u
-#define PK_EC_CFG_LEN_W 8u
-#define PK_EC_GEAR_UNIT 1024u
-#define PK_EC_CFG_MASK 0xFFFFFFF3u
-
-/* EC_COEF, S16F15, reads sign-extended, one pending write at a time */
-#define PK_EC_WORDS 192u
-#define PK_EC_COEF_MASK 0x0000FFFFu
+#define PK_EC_COEF_W 24u
+#define PK_EC_COEF_MASK 0x00FFFFFFu
 
 /* MEASUREMENTS */
 #define PK_MSE_MASK 0x00FFFFFFu
