@@ -11,6 +11,7 @@ rtl/pk_tr_loop.v
 rtl/pk_tr_farrow.v
 rtl/pk_tr.v
 rtl/pk_ffe.v
+rtl/pk_dfe_tail_out.v
 rtl/pk_dfe_tail.v
 rtl/pk_dfe_biquad.v
 rtl/pk_adapt_mul.v

@@ -31,9 +31,9 @@ module pk_dfe_biquad (
   input wire [PK_TAIL_SAT_LIMIT_W-1:0] tail_sat_limit;  // window cycle 5
   input wire [PK_GAIN_CW-1:0] tail_gain;  // window cycles 6 and 7
   output reg [PK_STATE_W-1:0] tail_state;  // s[k] as used in o[k], from cycle 6
-  output reg tail_sat;
-  output reg tail_clear;
-  output reg [PK_TAIL_OUT_W-1:0] tail_out;  // o[k], from cycle 9
+  output wire tail_sat;
+  output wire tail_clear;
+  output wire [PK_TAIL_OUT_W-1:0] tail_out;  // o[k], from cycle 9
 
   localparam integer HALF_W = PK_STATE_W / 2;
   localparam integer MUL_B_W = HALF_W + 1;  // signed high half or zero-extended low half
@@ -43,11 +43,6 @@ module pk_dfe_biquad (
   localparam integer UPD_W = ACC_W + 1;
   localparam integer IN_SH = PK_POLE_F + PK_STATE_F;  // X 2^16 ahead of the rounding shift
   localparam integer NEXT_W = UPD_W - PK_POLE_F;
-  localparam integer OH_W = PK_GAIN_CW + HALF_W;
-  localparam integer OL_HIGH_W = PP_W - HALF_W;
-  localparam integer OSUM_W = OH_W + 2;  // floor(g s / 2^16) + 1, times two
-  localparam integer CNT_W = PK_TAIL_SAT_LIMIT_W;
-  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam [UPD_W-1:0] RND_HALF = {{(UPD_W - 1) {1'b0}}, 1'b1} << (PK_POLE_F - 1);
 
   // Window cycles, tail_step_q[i] high in cycle i + 1
@@ -139,61 +134,40 @@ module pk_dfe_biquad (
       {tail_next[NEXT_W-1], {(PK_STATE_W - 1) {~tail_next[NEXT_W-1]}}} : tail_next[PK_STATE_W-1:0];
   wire [PK_STATE_W-1:0] tail_kept = tail_clear ? {PK_STATE_W{1'b0}} : tail_state;
 
-  // SATURATION WATCH
-  reg [CNT_W-1:0] tail_count_q;  // saturated symbols in a row
-  wire [CNT_W-1:0] tail_count_inc = (tail_count_q == CNT_MAX) ? CNT_MAX : tail_count_q + 1'b1;
-  wire tail_limit_hit = (tail_sat_limit != {CNT_W{1'b0}}) && (tail_count_inc >= tail_sat_limit);
-
+  // STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_state   <= {PK_STATE_W{1'b0}};
-      tail_older   <= {PK_STATE_W{1'b0}};
-      tail_sat     <= 1'b0;
-      tail_clear   <= 1'b0;
-      tail_count_q <= {CNT_W{1'b0}};
+      tail_state <= {PK_STATE_W{1'b0}};
+      tail_older <= {PK_STATE_W{1'b0}};
     end else if (dp_restart) begin
-      tail_state   <= {PK_STATE_W{1'b0}};
-      tail_older   <= {PK_STATE_W{1'b0}};
-      tail_sat     <= 1'b0;
-      tail_clear   <= 1'b0;
-      tail_count_q <= {CNT_W{1'b0}};
+      tail_state <= {PK_STATE_W{1'b0}};
+      tail_older <= {PK_STATE_W{1'b0}};
     end else if (tail_step_q[AT_UPDATE]) begin
       if (tail_enable) begin
-        tail_state   <= tail_next_sat;
-        tail_older   <= tail_kept;
-        tail_sat     <= tail_ovf;
-        tail_clear   <= tail_ovf & tail_limit_hit;
-        tail_count_q <= (tail_ovf & ~tail_limit_hit) ? tail_count_inc : {CNT_W{1'b0}};
+        tail_state <= tail_next_sat;
+        tail_older <= tail_kept;
       end else begin
-        tail_state   <= {PK_STATE_W{1'b0}};
-        tail_older   <= {PK_STATE_W{1'b0}};
-        tail_sat     <= 1'b0;
-        tail_clear   <= 1'b0;
-        tail_count_q <= {CNT_W{1'b0}};
+        tail_state <= {PK_STATE_W{1'b0}};
+        tail_older <= {PK_STATE_W{1'b0}};
       end
     end
   end
 
-  // OUTPUT ROUNDING
-  // rnd(g s, 17) is (floor(g s / 2^16) + 1) / 2 rounded down, with the plus
-  // one as a carry on an extra low bit.
-  reg [OH_W-1:0] tail_oh_q;  // g s_high
-
-  always @(posedge clk) begin
-    if (tail_step_q[AT_GAIN_LOW]) begin
-      tail_oh_q <= tail_pp_q[OH_W-1:0];
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [OSUM_W-1:0] tail_osum = {tail_oh_q[OH_W-1], tail_oh_q, 1'b1}
-      + {{(OSUM_W - OL_HIGH_W - 1) {tail_pp_q[PP_W-1]}}, tail_pp_q[PP_W-1:HALF_W], 1'b1};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (tail_step_q[AT_OUT]) begin
-      tail_out <= tail_osum[PK_TAIL_OUT_W+1:2];
-    end
-  end
+  // SATURATION WATCH AND OUTPUT ROUNDING
+  pk_dfe_tail_out u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dp_restart  (dp_restart),
+      .in_update   (tail_step_q[AT_UPDATE]),
+      .in_enable   (tail_enable),
+      .in_ovf      (tail_ovf),
+      .in_sat_limit(tail_sat_limit),
+      .in_high     (tail_step_q[AT_GAIN_LOW]),
+      .in_low      (tail_step_q[AT_OUT]),
+      .in_pp       (tail_pp_q),
+      .out_sat     (tail_sat),
+      .out_clear   (tail_clear),
+      .out_value   (tail_out)
+  );
 
 endmodule

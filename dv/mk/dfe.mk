@@ -2,7 +2,7 @@
 
 DFE_BUILD := $(BUILD)/dfe
 DFE_SEED := 11
-DFE_RTL := rtl/pk_dfe_tail.v rtl/pk_dfe_biquad.v rtl/pk_dfe.v
+DFE_RTL := rtl/pk_dfe_tail_out.v rtl/pk_dfe_tail.v rtl/pk_dfe_biquad.v rtl/pk_dfe.v
 DFE_SRC := $(DFE_RTL) dv/chk/pk_dfe_chk.sv dv/unit/dfe/tb_pk_dfe.sv dv/unit/dfe/tb_pk_dfe_exit.cpp
 DFE_DEPS := $(DFE_SRC) rtl/include/pk_defs.vh rtl/include/pk_regmap.vh rtl/include/pk_unit.vh \
   dv/mk/dfe.mk
