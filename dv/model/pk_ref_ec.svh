@@ -1,5 +1,7 @@
     // ECHO CANCELLER STATE
     localparam int EC_TAPS = 96;
+    localparam int EC_COEF_W = 24;
+    localparam int EC_SUB_BITS = 8;  // bits of h below the estimate
     localparam int EC_LANES = 6;  // taps updated at one edge
     localparam int EC_TX_LEAD = 2;  // a transmit symbol serves samples from this many cycles on
     localparam int EC_COUNT_AT = 18;  // saturation count, cycles after the strobe
@@ -7,8 +9,8 @@
     localparam int TX_WDOG = 64;
     localparam int TX_RING = 256;
 
-    int ec_h[2][EC_TAPS];  // the store
-    int ec_v[2][EC_TAPS];  // taps as the update of the last sample of each phase left them
+    int ec_h[2][EC_TAPS];  // the store, S24F23
+    int ec_v[2][EC_TAPS];  // estimate words, S16F15, as the last update of each phase left them
     int tx_level_ring[TX_RING];
     longint tx_cycle_ring[TX_RING];
     longint tx_count;  // transmit symbols since restart
@@ -225,7 +227,7 @@
                 int s = sgn(job_r[i]) * sgn(tx_level(job_newest[i] - j));
                 if (s != 0) begin
                   longint hn = longint'(ec_h[p][j]) + s * (64'sd1 <<< (15 - job_shift[i]));
-                  ec_h[p][j] = int'(sat(hn, 16));
+                  ec_h[p][j] = int'(sat(hn, EC_COEF_W));
                   if (ec_h[p][j] != hn) job_sat[i] = 1;
                 end
               end
@@ -260,7 +262,7 @@
         q = int'(cyc - job_a[i] - 2);
         if (q >= 0 && q < EC_TAPS / EC_LANES)
           for (int j = EC_LANES * q; j < EC_LANES * q + EC_LANES; j++)
-            ec_v[job_phase[i]][j] = ec_h[job_phase[i]][j];
+            ec_v[job_phase[i]][j] = ec_h[job_phase[i]][j] >>> EC_SUB_BITS;
       end
     endfunction
 
@@ -278,10 +280,10 @@
     function void ec_write(int unsigned a, bit [31:0] d);
       ec_wr_pend = 1;
       ec_wr_index = int'((a - R_EC_COEF) >> 2);
-      ec_wr_value = int'(sext(longint'(d[15:0]), 16));
+      ec_wr_value = int'(sext(longint'(d[EC_COEF_W-1:0]), EC_COEF_W));
     endfunction
 
-    // Sum of |h| over both phases, for the convergence checks of the tests
+    // Sum of |h| over both phases in units of 2^-23, for the convergence checks of the tests
     function longint ec_norm();
       longint s = 0;
       foreach (ec_h[p, j]) s += labs(ec_h[p][j]);

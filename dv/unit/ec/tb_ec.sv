@@ -3,6 +3,10 @@ module tb_ec;
 
   localparam int SEED = 20261220;
   localparam int TAPS = 96;
+  localparam int COEF_W = 24;
+  localparam int SUB_BITS = 8;  // coefficient bits below the estimate word
+  localparam int COEF_MAX = (1 << (COEF_W - 1)) - 1;
+  localparam int COEF_MIN = -(1 << (COEF_W - 1));
   localparam int WORDS = 192;
   localparam int LANES = 6;
   localparam int STEPS = 16;
@@ -29,8 +33,8 @@ module tb_ec;
   logic regs_ec_rd = 1'b0;
   logic regs_ec_wr = 1'b0;
   logic [7:0] regs_ec_idx = '0;
-  logic [15:0] regs_ec_wdata = '0;
-  wire [15:0] ec_rdata;
+  logic [COEF_W-1:0] regs_ec_wdata = '0;
+  wire [COEF_W-1:0] ec_rdata;
   wire ec_wr_busy;
   wire ec_valid;
   wire [15:0] ec_resid;
@@ -94,6 +98,12 @@ module tb_ec;
   function automatic int sat16(longint value);
     if (value > 32767) return 32767;
     if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  function automatic int sat_coef(longint value);
+    if (value > COEF_MAX) return COEF_MAX;
+    if (value < COEF_MIN) return COEF_MIN;
     return int'(value);
   endfunction
 
@@ -270,8 +280,8 @@ module tb_ec;
           int j = LANES * q + k;
           int idx = TAPS * sw_p + j;
           longint sum = longint'(m_h[idx]) + sw_dir * sgn(m_level(sw_im - j)) * sw_step;
-          if (sum > 32767 || sum < -32768) sw_sat = 1'b1;
-          m_h[idx] = sat16(sum);
+          if (sum > COEF_MAX || sum < COEF_MIN) sw_sat = 1'b1;
+          m_h[idx] = sat_coef(sum);
         end
         n_updates++;
       end
@@ -288,7 +298,7 @@ module tb_ec;
       if (row_now) begin
         for (int k = 0; k < LANES; k++) begin
           int j = LANES * q + k;
-          m_v[sw_p][j] = m_h[TAPS*sw_p+j];
+          m_v[sw_p][j] = m_h[TAPS*sw_p+j] >>> SUB_BITS;
         end
         if (q == STEPS - 1) begin
           sw_on = 1'b0;
@@ -399,7 +409,7 @@ module tb_ec;
     end
 
     for (int w = 0; w < WORDS; w++) begin
-      logic signed [15:0] word = u_dut.u_store.store_q[w*16+:16];
+      logic signed [COEF_W-1:0] word = u_dut.u_store.store_q[w*COEF_W+:COEF_W];
       if (int'(word) !== m_h[w]) begin
         fail($sformatf("coefficient %0d is %0d, model %0d", w, word, m_h[w]));
         break;
@@ -495,7 +505,7 @@ module tb_ec;
         end else begin
           regs_ec_wr = 1'b1;
           regs_ec_idx = 8'(apb_cur.idx);
-          regs_ec_wdata = 16'(apb_cur.data);
+          regs_ec_wdata = COEF_W'(apb_cur.data);
           n_writes++;
         end
       end
@@ -627,7 +637,7 @@ module tb_ec;
     run(2);
     for (int i = 0; i < 24; i++) begin
       int idx = $urandom_range(WORDS - 1, 0);
-      wr(idx, $urandom_range(65535, 0), 0);
+      wr(idx, $urandom_range(COEF_MAX - COEF_MIN, 0), 0);
       rd(idx, 0);
       rd($urandom_range(WORDS - 1, 0), 0);
     end
@@ -637,7 +647,7 @@ module tb_ec;
     do_reset(3);
     restart_cmd = 1'b1;
     run(3);
-    cfg_cmd = ec_cfg(1'b1, 1'b0, 8, 11, 15, 1, 3);
+    cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 3, 7, 1, 3);
     streams_on = 1'b1;
     measure_on = 1'b1;
     measure_count = 0;
@@ -658,7 +668,7 @@ module tb_ec;
     for (int d = 0; d < TX_PERIOD; d++) begin
       longint b = next_boundary(cyc + 4);
       int idx = $urandom_range(WORDS - 1, 0);
-      int data = $urandom_range(4000, 0) - 2000;
+      int data = ($urandom_range(4000, 0) - 2000) * 256 + $urandom_range(255, 0);
       rd(idx, b + d - 2);
       wr(idx, data, b + d);
       rd(idx, b + d + 2);
@@ -674,7 +684,7 @@ module tb_ec;
       longint u = next_boundary(t);
       int idx = tap_updated_at(u);
       if (idx >= 0) begin
-        wr(idx, $urandom_range(3000, 0) - 1500, t);
+        wr(idx, ($urandom_range(3000, 0) - 1500) * 256 + $urandom_range(255, 0), t);
         rd(idx, u + 2);
       end
       drain();
@@ -684,44 +694,26 @@ module tb_ec;
     // A WRITE AFTER THE UPDATE AND BEFORE THE NEXT ESTIMATE
     for (int i = 0; i < 40; i++) begin
       longint t = cyc + 4 + $urandom_range(30, 0);
-      wr($urandom_range(WORDS - 1, 0), $urandom_range(2000, 0) - 1000, t);
+      wr($urandom_range(WORDS - 1, 0), ($urandom_range(2000, 0) - 1000) * 256, t);
       n_late_write++;
       drain();
       run($urandom_range(20, 0));
     end
 
     // FREEZE, ADAPTATION OFF AND GEAR CHANGES
-    cfg_cmd = ec_cfg(1'b1, 1'b1, 9, 11, 13, 2, 4);
+    cfg_cmd = ec_cfg(1'b1, 1'b1, 1, 3, 5, 2, 4);
     run(3000);
-    cfg_cmd = ec_cfg(1'b1, 1'b0, 8, 11, 15, 1, 3);
+    cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 3, 7, 1, 3);
     run(2000);
-    cfg_cmd = ec_cfg(1'b0, 1'b0, 9, 11, 13, 2, 4);
+    cfg_cmd = ec_cfg(1'b0, 1'b0, 1, 3, 5, 2, 4);
     run(800);
-    cfg_cmd = ec_cfg(1'b1, 1'b0, 8, 12, 14, 0, 1);
+    cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 4, 6, 0, 1);
     run(4000);
     for (int i = 0; i < 30; i++) begin
-      cfg_cmd = ec_cfg(
-          $urandom_range(
-              1, 0
-          ) != 0,
-          $urandom_range(
-              3, 0
-          ) == 0,
-          $urandom_range(
-              15, 6
-          ),
-          $urandom_range(
-              15, 6
-          ),
-          $urandom_range(
-              15, 6
-          ),
-          $urandom_range(
-              2, 0
-          ),
-          $urandom_range(
-              2, 0)
-      );
+      bit en = $urandom_range(1, 0) != 0;
+      bit freeze = $urandom_range(3, 0) == 0;
+      cfg_cmd = ec_cfg(en, freeze, $urandom_range(15, 0), $urandom_range(15, 0),
+                       $urandom_range(15, 0), $urandom_range(2, 0), $urandom_range(2, 0));
       run($urandom_range(400, 1));
     end
 
@@ -735,23 +727,30 @@ module tb_ec;
     // SATURATION OF RESIDUALS AND COEFFICIENTS
     cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 1, 2, 1, 1);
     for (int i = 0; i < 24; i++) begin
-      wr($urandom_range(WORDS - 1, 0), ($urandom_range(1, 0) != 0) ? 32767 : -32768, cyc + 3);
+      wr($urandom_range(WORDS - 1, 0), ($urandom_range(1, 0) != 0) ? COEF_MAX : COEF_MIN, cyc + 3);
       drain();
     end
     run(2000);
-    cfg_cmd = ec_cfg(1'b1, 1'b0, 8, 11, 15, 1, 3);
+    cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 3, 7, 1, 3);
 
-    // ONE NON-ZERO SYMBOL WALKS THROUGH THE TAPS, SO EACH ROW SATURATES ALONE
+    // TWO NON-ZERO SYMBOLS WALK THROUGH TAPS AT ALTERNATE FULL SCALE, SO EACH ROW SATURATES ALONE
+    // Opposite taps cancel in the estimate, so the residual follows the far end and an update
+    // of either sign pushes one of the pair past full scale.
     do_reset(2);
     restart_cmd = 1'b1;
     run(2);
+    for (int w = 0; w < WORDS; w++) begin
+      wr(w, (w % 2 == 0) ? COEF_MAX : COEF_MIN, 0);
+      drain();
+    end
     cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 0, 0, 0, 0);
+    sym_script.push_back(7);
     sym_script.push_back(7);
     for (int i = 0; i < 110; i++) sym_script.push_back(0);
     restart_cmd = 1'b0;
     n_restarts++;
     run(110 * TX_PERIOD);
-    cfg_cmd = ec_cfg(1'b1, 1'b0, 8, 11, 15, 1, 3);
+    cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 3, 7, 1, 3);
 
     // RESTART IN MID-TRAFFIC, ACCESS IN THE FIRST CYCLE AFTER
     for (int i = 0; i < 40; i++) begin
@@ -759,7 +758,7 @@ module tb_ec;
       if (i % 4 == 0) begin
         cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 0, 0, 0, 0);
         for (int k = 0; k < 6; k++) begin
-          wr($urandom_range(WORDS - 1, 0), 32767, cyc + 3);
+          wr($urandom_range(WORDS - 1, 0), COEF_MAX, cyc + 3);
           drain();
         end
       end
@@ -770,10 +769,10 @@ module tb_ec;
         run(2);
       end
       if (i % 2 == 0) rd($urandom_range(WORDS - 1, 0), cyc + len + 1);
-      else wr($urandom_range(WORDS - 1, 0), $urandom_range(65535, 0), cyc + len + 1);
+      else wr($urandom_range(WORDS - 1, 0), $urandom_range(COEF_MAX - COEF_MIN, 0), cyc + len + 1);
       do_restart(len);
       drain();
-      cfg_cmd = ec_cfg(1'b1, 1'b0, 8, 11, 15, 1, 3);
+      cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 3, 7, 1, 3);
       run($urandom_range(200, 40));
     end
 
@@ -781,7 +780,7 @@ module tb_ec;
     for (int i = 0; i < 8; i++) begin
       int len = $urandom_range(3, 1);
       run($urandom_range(300, 20));
-      if (i % 2 == 0) wr($urandom_range(WORDS - 1, 0), $urandom_range(65535, 0), cyc + len + 1);
+      if (i % 2 == 0) wr($urandom_range(WORDS - 1, 0), $urandom_range(COEF_MAX - COEF_MIN, 0), cyc + len + 1);
       else rd($urandom_range(WORDS - 1, 0), cyc + len + 1);
       do_reset(len);
       restart_cmd = 1'b1;

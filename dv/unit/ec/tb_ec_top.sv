@@ -149,14 +149,16 @@ module tb_ec_top;
     wr(12'h700, 32'h1, 1'b1);
 
     // WRITES IN RESTART LAND AT ONCE, READS ARE SIGN-EXTENDED
-    wr(ec_addr(0, 0), 32'h0000_8001, 1'b0);
-    wr(ec_addr(0, 95), 32'hABCD_1234, 1'b0);
-    wr(ec_addr(1, 0), 32'h0000_7FFF, 1'b0);
-    wr(ec_addr(1, 95), 32'h0000_FFFF, 1'b0);
-    rd(ec_addr(0, 0), 32'hFFFF_8001, 1'b0);
-    rd(ec_addr(0, 95), 32'h0000_1234, 1'b0);
-    rd(ec_addr(1, 0), 32'h0000_7FFF, 1'b0);
+    wr(ec_addr(0, 0), 32'h0080_0001, 1'b0);
+    wr(ec_addr(0, 95), 32'hAB4D_1234, 1'b0);
+    wr(ec_addr(1, 0), 32'h007F_FFFF, 1'b0);
+    wr(ec_addr(1, 95), 32'h00FF_FFFF, 1'b0);
+    wr(ec_addr(1, 94), 32'hFF00_8000, 1'b0);
+    rd(ec_addr(0, 0), 32'hFF80_0001, 1'b0);
+    rd(ec_addr(0, 95), 32'h004D_1234, 1'b0);
+    rd(ec_addr(1, 0), 32'h007F_FFFF, 1'b0);
     rd(ec_addr(1, 95), 32'hFFFF_FFFF, 1'b0);
+    rd(ec_addr(1, 94), 32'h0000_8000, 1'b0);
     pstrb = 4'h3;
     wr(ec_addr(0, 7), 32'h0000_0007, 1'b1);
     pstrb = 4'hF;
