@@ -607,30 +607,52 @@ module pk_adapt #(
   // EXTRA POLE PRECISION
   reg [POLES*X_EXT-1:0] x_q;  // fraction bits below the poles of A
   reg [POLES*X_EXT-1:0] x_prop_q;  // those of the latest proposal
+  reg [POLES*PK_WORD_W-1:0] x_word_q;  // pole words of the latest proposal
+  reg x_check_q;  // a proposal was taken at the last boundary
   wire [LANES-1:0] lane_wr_en;
   wire [LANES*PK_BANK_AW-1:0] lane_wr_idx;
   wire [LANES*PK_WORD_W-1:0] lane_wr_data;
   wire [LANES*X_EXT-1:0] lane_wr_x;
   wire [LANES-1:0] lane_wr_sat;
 
+  // A taken proposal may carry projected poles. In the cycle after the
+  // boundary, a pole of A that differs from the proposed word was moved by
+  // the projection and loses its extra bits. The poles are first read three
+  // cycles after the boundary, so the clear is in time.
   integer pole;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      x_q      <= {(POLES * X_EXT) {1'b0}};
-      x_prop_q <= {(POLES * X_EXT) {1'b0}};
+      x_q       <= {(POLES * X_EXT) {1'b0}};
+      x_prop_q  <= {(POLES * X_EXT) {1'b0}};
+      x_word_q  <= {(POLES * PK_WORD_W) {1'b0}};
+      x_check_q <= 1'b0;
     end else if (dp_restart) begin
-      x_q      <= {(POLES * X_EXT) {1'b0}};
-      x_prop_q <= {(POLES * X_EXT) {1'b0}};
+      x_q       <= {(POLES * X_EXT) {1'b0}};
+      x_prop_q  <= {(POLES * X_EXT) {1'b0}};
+      x_check_q <= 1'b0;
     end else begin
+      x_check_q <= bnd_prop_take;
       if (bnd_a_reload) begin
         x_q <= {(POLES * X_EXT) {1'b0}};
       end else if (bnd_prop_take) begin
         x_q <= x_prop_q;
+      end else if (x_check_q) begin
+        for (pole = 0; pole < POLES; pole = pole + 1) begin
+          if (mon_bank_a[(PK_BK_P1+pole)*PK_WORD_W+:PK_WORD_W] !=
+              x_word_q[pole*PK_WORD_W+:PK_WORD_W]) begin
+            x_q[pole*X_EXT+:X_EXT] <= {X_EXT{1'b0}};
+          end
+        end
       end
+
+      // Proposed pole words, as written or as A holds them
       if (upd_act && upd_ph == PH_XCAP) begin
         for (pole = 0; pole < POLES; pole = pole + 1) begin
           x_prop_q[pole*X_EXT+:X_EXT] <= lane_wr_en[pole] ? lane_wr_x[pole*X_EXT+:X_EXT] :
               x_q[pole*X_EXT+:X_EXT];
+          x_word_q[pole*PK_WORD_W+:PK_WORD_W] <= lane_wr_en[pole] ?
+              lane_wr_data[pole*PK_WORD_W+:PK_WORD_W] :
+              mon_bank_a[(PK_BK_P1+pole)*PK_WORD_W+:PK_WORD_W];
         end
       end
     end

@@ -358,8 +358,10 @@ module pk_mon #(
   assign mon_prop_fail = mon_prop_due && !mon_prop_drop && !mon_prop_ok &&
       (cfg_reject_mode || !mon_prop_fix_ok);
 
-  assign mon_prop_take = mon_prop_pass;
-  assign mon_a_reload = mon_bnd && (mon_rmax_land || mon_rb_land || mon_commit_take || mon_prop_fix);
+  // A projected proposal is a take too. The engine finds the poles that the
+  // projection moved by comparing A with its own proposal.
+  assign mon_prop_take = mon_prop_pass || mon_prop_fix;
+  assign mon_a_reload = mon_bnd && (mon_rmax_land || mon_rb_land || mon_commit_take);
 
   // SNAPSHOTS
   assign mon_snap_floor = {{(SNAP_W - 3) {1'b0}}, 3'b100} << cfg_mse_shift;

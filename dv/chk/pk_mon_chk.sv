@@ -208,7 +208,7 @@ module pk_mon_chk #(
 
   a_prop_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(mon_prop_take) |-> mon_bank_a == $past(mon_bank_p))
+      $past(mon_prop_take) && !evt_project |-> mon_bank_a == $past(mon_bank_p))
   else begin
     chk_errors++;
     $error("bank A did not take the proposal");
@@ -220,6 +220,13 @@ module pk_mon_chk #(
   else begin
     chk_errors++;
     $error("bank A did not take the projected proposal");
+  end
+
+  a_prop_project_take :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_project |-> $past(mon_prop_take))
+  else begin
+    chk_errors++;
+    $error("projected proposal not signalled as taken");
   end
 
   a_prop_reject :
@@ -241,8 +248,7 @@ module pk_mon_chk #(
 
   a_prop_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (int'($past(mon_prop_take)) + int'(evt_project) + int'(evt_reject)) ==
-      int'($past(chk_resolve)))
+      (int'($past(mon_prop_take)) + int'(evt_reject)) == int'($past(chk_resolve)))
   else begin
     chk_errors++;
     $error("proposal outcome count differs from the proposals applied");
@@ -559,10 +565,13 @@ module pk_mon_chk #(
       assert ((mon_bank_p == chk_bank_p_q) || chk_wr_q || chk_edge_q)
       else chk_imm_errors <= chk_imm_errors + 1;
       i_prop_take :
-      assert (!chk_take_q || (mon_bank_a == chk_bank_p_q))
+      assert (!chk_take_q || evt_project || (mon_bank_a == chk_bank_p_q))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_prop_project :
       assert (!evt_project || (mon_bank_a == chk_with_poles(chk_bank_p_q, chk_prop_poles_q)))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_project_take :
+      assert (!evt_project || chk_take_q)
       else chk_imm_errors <= chk_imm_errors + 1;
       i_prop_reject :
       assert (!evt_reject || (mon_bank_a == chk_with_poles(
@@ -573,7 +582,7 @@ module pk_mon_chk #(
       assert (!(evt_reject && chk_snap_valid_q) || mon_rollback_pend)
       else chk_imm_errors <= chk_imm_errors + 1;
       i_prop_outcome :
-      assert ((int'(chk_take_q) + int'(evt_project) + int'(evt_reject)) == int'(chk_resolve_q))
+      assert ((int'(chk_take_q) + int'(evt_reject)) == int'(chk_resolve_q))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_prop_at_boundary :
       assert (!(mon_prop_take || mon_a_reload || mon_rb_land) || mon_bnd)
