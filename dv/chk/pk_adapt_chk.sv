@@ -16,7 +16,11 @@ module pk_adapt_chk #(
     input logic [ 5:0] adapt_wr_en,
     input logic [35:0] adapt_wr_idx,
     input logic        adapt_prop,
-    input logic        adapt_sat_evt
+    input logic        adapt_sat_evt,
+    input logic        mon_prop_take,
+    input logic        x_check_q,
+    input logic        upd_act_q,
+    input logic [ 3:0] upd_ph_q
 );
 
   `include "pk_defs.vh"
@@ -27,6 +31,7 @@ module pk_adapt_chk #(
   localparam int WRITE_LAST = 15;
   localparam int PROP_FIRST = 10;
   localparam int PROP_LAST = 16;
+  localparam int POLE_READ = 3;  // phase in which the pole slots read A and x
 
   int unsigned       chk_fail_count = 0;
 
@@ -161,6 +166,15 @@ module pk_adapt_chk #(
   else begin
     chk_fail_count++;
     $error("adapt_sat_evt twice for one symbol or during restart");
+  end
+
+  // EXTRA POLE BITS
+  a_x_check_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      x_check_q |-> $past(mon_bnd && mon_prop_take) && (!upd_act_q || upd_ph_q < POLE_READ))
+  else begin
+    chk_fail_count++;
+    $error("extra pole bits checked against A too late or without a taken proposal");
   end
 
   // BOUNDARY
