@@ -715,13 +715,20 @@ package pk_ref_pkg;
       hist_alarm[h] = alarm_q;
     endfunction
 
-    // True when value v of register id was the model value in some cycle of [c0, c1]
+    // True when value v of register id was the model value in some cycle of [c0, c1]. Events of
+    // two classes that the model counts in one cycle may reach a counter in different cycles,
+    // so a counter may also read any value inside one upward step of the model.
     function bit hist_match(int id, bit [31:0] v, longint c0, longint c1);
       bit [31:0] lm = ~exact_mask(id);
+      bit is_counter = id >= LEN_CNT && id < LEN_CNT + 16;
       for (longint t = c0; t <= c1; t++) begin
         int h = int'(t % HIST);
+        int g = int'((t + 1) % HIST);
         if (t < 0 || hist_cyc[h] != t) continue;
         if ((hist_val[h][id] & lm) == (v & lm)) return 1;
+        if (is_counter && t < c1 && hist_cyc[g] == t + 1 && v > hist_val[h][id] &&
+            v < hist_val[g][id])
+          return 1;
       end
       return 0;
     endfunction

@@ -55,6 +55,7 @@ module pk_channel_bfm (
   longint origin_index = 0;
   real front_gain = 1.0;
   real echo_scale = 1.0;
+  real far_scale = 1.0;  // 0 while the far end is silent
   int train_len = 4096;
   longint train_start;  // far symbols train_start .. train_end - 1 are training
   longint train_end;
@@ -355,7 +356,7 @@ module pk_channel_bfm (
   function automatic void compute_sample(input longint at_cycle);
     real line;
     real code;
-    line = far_value();
+    line = far_scale * far_value();
     if (echo_scale != 0.0) line = line + echo_scale * echo_value(at_cycle);
     else void'(echo_value(at_cycle));
     clean_value = front_gain * high_pass(line, at_cycle);
@@ -551,6 +552,11 @@ module pk_channel_bfm (
 
   task automatic set_echo(input real scale);
     echo_scale = scale;
+  endtask
+
+  // The far-end symbols go on while it is silent, so a later training burst starts after them
+  task automatic set_far_scale(input real scale);
+    far_scale = scale;
   endtask
 
   task automatic set_strobe_phase(input int phase);
