@@ -896,6 +896,21 @@ and a fin fall in one cycle.
 The pre and fin strobes keep the schedule of "Symbol schedule and bank
 window" whatever the forms and slips.
 
+The cubic is exact only at M = 0. At other fractions it attenuates and delays
+the band above a quarter of the sample rate by an amount that depends on mu,
+and a T/2 FFE relies on that band. A fixed FFE bank therefore equalizes well
+only near the fraction at which it was trained. On long-line channels a bank
+trained on ADC samples (mu = 0) can leave an MSE of about 0.3 LU^2 near
+mu = 0.4, above the default THR_LOCK_OFF, while a bank trained over the whole
+range of mu stays near 0.04 LU^2. Note that mu follows the line. When the ADC
+samples fall a fraction f of a sample after the instants a bank was trained
+for, the loop settles at mu = 1 - f, and a frequency offset moves mu through
+every value once per 1/|offset| samples (5,000 samples at 200 ppm). With fixed
+FFE coefficients, timing recovery therefore needs a bank trained over the
+whole range of mu, or, without a frequency offset, one trained at the fraction
+where the loop settles. Otherwise the FFE must track in DATA
+(ADAPT_CFG.TRACK).
+
 Loop
 ^^^^
 
