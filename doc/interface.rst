@@ -1138,7 +1138,11 @@ The update of symbol k uses CTRL.ADAPT_EN, ADAPT_CFG, the gear tables, GEAR_LEN
 and FREEZE as they stand in the dec_strobe cycle of symbol k. Every proposal is
 a whole bank: the words that are not updated are those of A after boundary
 k + 1. A word that saturates, and a sensitivity or gradient
-factor that saturates, counts once per symbol in CNT_SAT_ADAPT.
+factor that saturates, counts once per symbol in CNT_SAT_ADAPT. The count of
+symbol k and the EVENT.SAT it sets are made in the 15th cycle after boundary
+k + 1, once every word of the proposal is known, which is still before
+boundary k + 2 at 16-cycle spacing. A restart in or before that cycle drops
+the count.
 
 Gears
 ^^^^^
