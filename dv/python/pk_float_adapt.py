@@ -1,4 +1,5 @@
 import argparse
+import ast
 import math
 import os
 import sys
@@ -102,8 +103,10 @@ class Startup:
         self.freeze_thr = 0x200
         self.freeze_hold = 8
 
-        # Initial bank: one FFE tap at the cursor and starting poles
+        # Initial bank: one FFE tap at the cursor and starting poles. A cold start begins from
+        # this bank on every channel, a warm one from the channel's stored FFE and DFE words.
         self.cursor_tap = 0x200000  # S24F21, 1.0
+        self.cold = 0
         self.initial_bank = None
         self.poles = (round(0.995 * 2 ** 22), round(0.95 * 2 ** 22), round(-1.8 * 2 ** 22),
                       round(0.81 * 2 ** 22))
@@ -149,7 +152,7 @@ class Startup:
         return sum(s << (5 * i) for i, s in enumerate(shifts))
 
     def bank(self):
-        if self.initial_bank is not None:
+        if self.initial_bank is not None and not self.cold:
             return list(self.initial_bank)
         words = [0] * 55
         words[self.cursor] = self.cursor_tap
@@ -197,7 +200,102 @@ class Startup:
         return [(REG[name], value & 0xFFFFFFFF, name) for name, value in rows]
 
 
+    # DECODING A START-UP CASE
+    def set_register(self, name, value):
+        def field(lsb, width):
+            return (value >> lsb) & ((1 << width) - 1)
+
+        def shifts(word):
+            return tuple(field(5 * i, 5) for i in range(4))
+
+        if name == "CURSOR":
+            self.cursor = field(0, 5)
+        elif name == "FFE_MASK":
+            self.ffe_mask = value
+        elif name == "DFE_MASK":
+            self.dfe_mask = field(0, 16)
+        elif name == "TAIL_CFG":
+            self.tail_start = (field(0, 4) + 1, field(4, 4) + 1, field(8, 4) + 1)
+            self.tail_enable = (field(16, 1), field(17, 1), field(18, 1))
+            self.sat_limit = field(24, 8)
+        elif name == "RMAX":
+            self.rmax = field(0, 22)
+        elif name == "AGC_TARGET":
+            self.agc_target = field(0, 16)
+        elif name == "AGC_GEAR":
+            self.agc_sh0, self.agc_sh1, self.agc_len0 = field(0, 5), field(5, 5), field(16, 16)
+        elif name == "AGC_GAIN":
+            self.agc_gain = field(0, 16)
+        elif name == "BLW_CFG":
+            self.blw_mu, self.blw_leak = field(0, 5), field(8, 5)
+        elif name == "MSE_CFG":
+            self.mse_shift = field(0, 4)
+        elif name in ("THR_BLIND", "THR_HANDOVER", "THR_LOCK_ON", "THR_LOCK_OFF", "THR_ROLLBACK",
+                      "THR_SNAP"):
+            setattr(self, name.lower(), field(0, 24))
+        elif name == "SNAP_COUNT":
+            self.snap_count = field(0, 16)
+        elif name == "ROLLBACK_CFG":
+            self.rollback_limit = field(0, 8)
+        elif name == "AGC_LEN":
+            self.agc_len = field(0, 20)
+        elif name == "TRAIN_CFG":
+            self.train_min, self.train_verify = field(0, 16), field(16, 8)
+            self.train_mismatch = field(24, 8)
+        elif name.startswith("BUDGET_"):
+            which = ("AGC", "BLIND", "SYNC", "TRAIN", "DATA").index(name[7:])
+            budgets = list(self.budgets)
+            budgets[which] = field(0, 24)
+            self.budgets = tuple(budgets)
+        elif name == "ADAPT_CFG":
+            self.adapt_groups = tuple(field(i, 1) for i in range(4))
+            self.adapt_blind, self.adapt_track = field(4, 1), field(5, 1)
+            self.dfe_hold, self.gear_train = field(6, 1), field(7, 1)
+            self.gain_start, self.pole_start = field(8, 8), field(16, 8)
+        elif name in ("GEAR_FFE", "GEAR_DFE", "GEAR_GAIN", "GEAR_POLE"):
+            setattr(self, name.lower(), shifts(value))
+        elif name == "GEAR_LEN":
+            self.gear_len = (field(0, 10), field(10, 10), field(20, 10))
+        elif name == "FREEZE":
+            self.freeze_thr, self.freeze_hold = field(0, 12), field(16, 12)
+        elif name == "CTRL":
+            self.agc_track = field(CTRL_BITS["AGC_TRACK"], 1)
+            self.blw_en = field(CTRL_BITS["BLW_EN"], 1)
+            self.snap_en = field(CTRL_BITS["SNAP_EN"], 1)
+        else:
+            raise KeyError(name)
+
+
 RECOMMENDED = Startup()
+
+
+def read_startup(path):
+    """Start-up of a case file as the testbench loads it. SHADOW rows 51 to 54 give the starting
+    poles, and FFE and DFE rows that put a single tap at the cursor make a cold start."""
+    cfg = Startup()
+    shadow = {}
+    with open(path) as handle:
+        for line_no, line in enumerate(handle, 1):
+            if line.startswith("//") or not line.strip():
+                continue
+            words = line.split()
+            if len(words) != 3:
+                raise ValueError("%s line %d not understood: %s" % (path, line_no, line))
+            offset, value, name = int(words[0], 16), int(words[1], 16), words[2]
+            if SHADOW <= offset < SHADOW + 4 * 55:
+                word = value & 0xFFFFFF
+                shadow[(offset - SHADOW) // 4] = word - (1 << 24) if word & 0x800000 else word
+            else:
+                cfg.set_register(name, value)
+    cfg.poles = tuple(shadow.get(51 + i, cfg.poles[i]) for i in range(4))
+    taps = [shadow.get(i) for i in range(48)]
+    if all(t is not None for t in taps):
+        cold = [0] * 48
+        cold[cfg.cursor] = taps[cfg.cursor]
+        if taps == cold:
+            cfg.cold = 1
+            cfg.cursor_tap = taps[cfg.cursor]
+    return cfg
 
 
 def read_bank(path):
@@ -395,12 +493,13 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
         if prop is not None and k >= 3:
             pending[(k - 3) % 4] = None
             dc, db, dg, dp = prop
-            accepted = True
 
-            # Region test of the proposed poles, then projection, else the whole bank is rejected
+            # Region test of the proposed poles, then projection. A rejected proposal leaves the
+            # poles alone and still lands its other words.
             if dp is not None:
                 q1, q2 = p1 + dp[0], p2 + dp[1]
                 r1, r2 = (a1 + dp[2], a2 + dp[3]) if enb else (a1, a2)
+                accepted = True
                 if not region_ok(q1, q2, r1, r2, rmax):
                     q1, q2, r1, r2 = project(q1, q2, r1, r2, rmax)
                     if region_ok(q1, q2, r1, r2, rmax):
@@ -410,17 +509,16 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
                         accepted = False
                 if accepted:
                     p1, p2, a1, a2 = q1, q2, r1, r2
-            if accepted:
-                if dc is not None:
-                    c += dc
-                    np.clip(c, -4.0, 4.0, out=c)
-                if db is not None:
-                    b += db
-                    np.clip(b, -4.0, 4.0, out=b)
-                if dg is not None:
-                    g1 = min(1.0, max(-1.0, g1 + dg[0]))
-                    g2 = min(1.0, max(-1.0, g2 + dg[1]))
-                    gb = min(1.0, max(-1.0, gb + dg[2]))
+            if dc is not None:
+                c += dc
+                np.clip(c, -4.0, 4.0, out=c)
+            if db is not None:
+                b += db
+                np.clip(b, -4.0, 4.0, out=b)
+            if dg is not None:
+                g1 = min(1.0, max(-1.0, g1 + dg[0]))
+                g2 = min(1.0, max(-1.0, g2 + dg[1]))
+                gb = min(1.0, max(-1.0, gb + dg[2]))
 
         # SAMPLES 2k AND 2k+1
         st_old = state_hist[1]  # state after symbol k - 2
@@ -651,14 +749,24 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
 # CASE FILES
 
 def write_startup(path, cfg):
-    lines = [HEADER + " Columns: offset and value in hexadecimal, name. The FFE and DFE words and AGC_GAIN come "
-             "from the channel's fixed-coefficient case, the SHADOW rows here override the tail "
-             "gains and poles, and CTRL is written last, without RESTART."]
+    if cfg.cold:
+        bank_note = ("AGC_GAIN comes from the channel's fixed-coefficient case, the SHADOW rows "
+                     "here give the whole initial bank, a single FFE tap at the cursor")
+    else:
+        bank_note = ("The FFE and DFE words and AGC_GAIN come from the channel's "
+                     "fixed-coefficient case, the SHADOW rows here override the tail gains and "
+                     "poles")
+    lines = [HEADER + " Columns: offset and value in hexadecimal, name. " + bank_note
+             + ", and CTRL is written last, without RESTART."]
     for offset, value, name in cfg.registers():
         if name != "AGC_GAIN":
             lines.append("%03X %08X %s" % (offset, value, name))
-    for i in range(48, 55):
-        word = cfg.poles[i - 51] if i >= 51 else 0
+    first = 0 if cfg.cold else 48
+    for i in range(first, 55):
+        if i < 48:
+            word = cfg.cursor_tap if i == cfg.cursor else 0
+        else:
+            word = cfg.poles[i - 51] if i >= 51 else 0
         lines.append("%03X %08X SHADOW%d" % (SHADOW + 4 * i, word & 0xFFFFFF, i))
     lines.append("%03X %08X CTRL" % (REG["CTRL"], cfg.ctrl()))
     with open(path, "w") as handle:
@@ -769,11 +877,14 @@ def sigma_for_snr(channel, cfg, plan, target_db, low, high, steps):
 
 def print_row(r):
     print("%s sigma=%.5g snr=%.2f lock=%s errors=%s delay=%s state=%s rollback=%d drops=%d "
-          "agc=%.2f p=%.5f %.5f a=%.5f %.5f g=%.3f %.3f %.3f proj=%d rej=%d %.1fs" % (
+          "agc=%.2f p=%.5f %.5f a=%.5f %.5f g=%.3f %.3f %.3f proj=%d rej=%d seeds=%d %.1fs" % (
               r["channel"], r["sigma"], r["snr_db"], r["first_lock"], r["symbol_errors"],
               r["delay"], r["final_state"], r["rollback_requests"], r["lock_drops"],
               r["agc_gain"], *r["poles"], *r["gains"],
-              r["projections"], r["rejections"], r.get("seconds", 0.0)), flush=True)
+              r["projections"], r["rejections"], r["seed_drops"], r.get("seconds", 0.0)),
+          flush=True)
+    for k, what in r.get("events", []):
+        print("    symbol %d: %s" % (k, what))
 
 
 def main(argv=None):
@@ -783,8 +894,19 @@ def main(argv=None):
     parser.add_argument("--sigma", type=float, default=None, help="AWGN at the ADC")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--write", action="store_true", help="rewrite the case tables")
+    parser.add_argument("--startup", help="start-up case file to run instead of the recommended "
+                        "one (dv/tests/cases/adapt/startup.txt is what the testbench loads)")
+    parser.add_argument("--cold", action="store_true",
+                        help="start from a single FFE tap at the cursor on every channel")
+    parser.add_argument("--set", action="append", default=[], metavar="FIELD=VALUE",
+                        help="override a start-up field, for example train_mismatch=64")
+    parser.add_argument("--plan", choices=sorted(PLANS), default="accuracy",
+                        help="run plan of the listed channels")
+    parser.add_argument("--symbols", type=int, help="run length instead of the plan's")
+    parser.add_argument("--train-min", type=int, help="TRAIN_CFG.MIN instead of the start-up's")
     args = parser.parse_args(argv)
-    if args.write and (args.channels or args.sigma is not None):
+    if args.write and (args.channels or args.sigma is not None or args.plan != "accuracy"
+                       or args.symbols):
         parser.error("--write runs the whole set at the reference noise")
 
     index = read_index()
@@ -794,14 +916,24 @@ def main(argv=None):
     if args.channels:
         channels = [by_name[name] for name in args.channels]
     sigma = args.sigma if args.sigma is not None else sigma_ref
-    cfg = RECOMMENDED
+    cfg = read_startup(args.startup) if args.startup else RECOMMENDED
+    if args.cold:
+        cfg = cfg.copy(cold=1)
+    for item in args.set:
+        name, _, text = item.partition("=")
+        cfg = cfg.copy(**{name: ast.literal_eval(text)})
+    if args.train_min is not None:
+        cfg = cfg.copy(train_min=args.train_min)
+    plan = dict(PLANS[args.plan])
+    if args.symbols:
+        plan["symbols"] = args.symbols
     start = time.time()
 
-    # Accuracy on the set
-    rows = run_set(channels, cfg, sigma, PLANS["accuracy"], args.jobs)
+    # Accuracy on the set, or the plan asked for
+    rows = run_set(channels, cfg, sigma, plan, args.jobs)
     for r in rows:
         print_row(r)
-    print("accuracy runs: %d channels in %.0f s" % (len(rows), time.time() - start))
+    print("%s runs: %d channels in %.0f s" % (args.plan, len(rows), time.time() - start))
     if not args.write:
         return 0
 
