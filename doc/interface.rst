@@ -1161,14 +1161,17 @@ however long the blind start took.
 Start-up
 ^^^^^^^^
 
-Software programs the configuration and an initial bank (a single FFE tap of
-one at the cursor, or a bank saved from an earlier link) by a commit during
+Software programs the configuration and an initial bank by a commit during
 restart, then clears CTRL.RESTART. The AGC sets the level, BLIND adapts the
 equalizer on two-level decisions while the far end sends its two-level PRBS,
 SYNC locks the PRBS generator, TRAIN adds the tail gains and then the poles at
 their start counts, and the sequencer hands over to PAM-8 decisions when the
 MSE falls below THR_HANDOVER. With ADAPT_CFG.TRACK set the engine keeps
 tracking in DATA.
+
+A warm start loads a bank saved from an earlier link, together with its AGC
+gain. A cold start loads a single FFE tap of one at the cursor, every other FFE
+and DFE word zero, and keeps the reset AGC gain.
 
 From a single cursor tap on a long line the two-level eye is closed. On the
 worst channel of our set a quarter of the raw decisions are wrong, and a DFE
@@ -1179,26 +1182,78 @@ in these points:
 * ADAPT_CFG.DFE_HOLD keeps the DFE at zero in BLIND and SYNC, so decision
   errors cannot propagate, and the FFE alone opens the eye as a linear
   equalizer.
+* The AGC settles within the AGC state, with a fast gear 0 that lasts the
+  whole state. A gain that is still rising in BLIND changes the eye under the
+  blind equalizer.
 * AGC_TARGET is set above the two-level amplitude, so the blind equalizer
   starts with too much gain and the decision-directed error pulls the gain
-  down while it shapes the response. Started below the amplitude it tends to
-  stall in a partly open eye.
+  down while it shapes the response. Started at or below the amplitude it
+  stalls in a partly open eye.
 * The FFE step of gear 0 is small, because a fast blind step lets the FFE
-  settle on a wrong solution.
+  settle on a wrong solution, often the inverted one. Gear 0 lasts only 64
+  decisions of TRAIN.
 * The PRBS synchronization tolerates decision errors and an inverted
   equalizer (see "PRBS synchronization"), so SYNC can start before the eye is
-  fully open, and TRAIN, where the reference feeds the DFE and errors cannot
-  propagate, does most of the work.
+  fully open.
 * ADAPT_CFG.GEAR_TRAIN starts the gear count at TRAIN, so the training steps do
   not depend on the length of the blind start.
+* The DFE steps of TRAIN are eight times those of a warm start, and TRAIN lasts
+  the longest TRAIN_CFG.MIN. BLIND leaves the FFE as a linear equalizer that
+  cancels the post-cursor ISI itself. TRAIN has to move that work to the DFE,
+  and at a low noise level the past symbols are almost a linear function of
+  the FFE's samples, so the error surface is nearly flat in that direction.
 * FREEZE.THR is zero, because nearly every error of the blind start and of the
   first symbols after an inverted synchronization lies above any useful
   threshold.
 
-The far end must send the PRBS until the receiver has handed over. From a
-cold start on the worst channel this takes several times longer than from a
-warm start, so the agreed training length must cover BLIND, SYNC and the whole
-of TRAIN_CFG.MIN.
+The far end must send the PRBS until the receiver has handed over, so the
+agreed training length must cover BLIND, SYNC and the whole of TRAIN_CFG.MIN.
+On the worst channel BLIND and SYNC take about 11,000 symbols, and the
+convergence run sends 80,000 symbols of PRBS.
+
+The cold start programs these registers. The others keep the values of a warm
+start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - setting
+   * - AGC_TARGET
+     - 0x1800
+     - mean abs(u) of 6.0
+   * - AGC_GEAR
+     - 0x0100_0207
+     - SH0 7 for 4,096 samples, then SH1 16
+   * - AGC_LEN
+     - 0x800
+     - 2,048 decisions in AGC
+   * - TRAIN_CFG
+     - 0x40FF_FFFF
+     - MIN 65,535, VERIFY 255, MISMATCH 64
+   * - ADAPT_CFG
+     - 0x0020_08FF
+     - every group, BLIND, TRACK, DFE_HOLD, GEAR_TRAIN, tail gains after 512
+       and poles after 2,048 decisions of TRAIN
+   * - GEAR_FFE
+     - 0x0007_B9AE
+     - shifts 14, 13, 14, 15
+   * - GEAR_DFE
+     - 0x0006_B16E
+     - shifts 14, 11, 12, 13
+   * - GEAR_LEN
+     - 0x1001_0001
+     - L0 1, L1 64, L2 256
+   * - FREEZE
+     - 0x0008_0000
+     - THR 0, HOLD 8
+   * - AGC_GAIN
+     - 0x100
+     - reset value, a gain of one
+   * - bank words 0 to 47
+     - 0x20_0000 at the cursor, else 0
+     - one FFE tap of 1.0 at CURSOR
 
 Sequencer
 ---------
