@@ -750,8 +750,9 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
 
 def write_startup(path, cfg):
     if cfg.cold:
-        bank_note = ("AGC_GAIN comes from the channel's fixed-coefficient case, the SHADOW rows "
-                     "here give the whole initial bank, a single FFE tap at the cursor")
+        bank_note = ("AGC_GAIN and the SHADOW rows here replace the gain and the whole bank of the "
+                     "channel's fixed-coefficient case, so the start is from a single FFE tap at "
+                     "the cursor")
     else:
         bank_note = ("The FFE and DFE words and AGC_GAIN come from the channel's "
                      "fixed-coefficient case, the SHADOW rows here override the tail gains and "
@@ -759,7 +760,7 @@ def write_startup(path, cfg):
     lines = [HEADER + " Columns: offset and value in hexadecimal, name. " + bank_note
              + ", and CTRL is written last, without RESTART."]
     for offset, value, name in cfg.registers():
-        if name != "AGC_GAIN":
+        if name != "AGC_GAIN" or cfg.cold:
             lines.append("%03X %08X %s" % (offset, value, name))
     first = 0 if cfg.cold else 48
     for i in range(first, 55):
@@ -812,6 +813,8 @@ def channel_config(cfg, name):
     with open(path) as handle:
         header = handle.readline()
     gain = int(header.split("agc_gain=0x")[1].split()[0], 16)
+    if cfg.cold:
+        return cfg
     return cfg.copy(initial_bank=nominal_bank(cfg, name), agc_gain=gain)
 
 
@@ -821,6 +824,7 @@ PLANS = {
     "accuracy_short": {"train_len": 20000, "symbols": 10000, "window": (6000, 10000)},
     "convergence": {"train_len": 20000, "symbols": 34000, "window": (24000, 34000)},
     "convergence_short": {"train_len": 20000, "symbols": 12000, "window": (0, 0)},
+    "convergence_cold": {"train_len": 80000, "symbols": 100000, "window": (90000, 100000)},
 }
 SHORT_TRAIN_MIN = 0x1000  # TRAIN_CFG.MIN of the short convergence run
 SHORT_MARGIN = 3000  # symbols the short convergence run goes on after the float model locks
@@ -829,6 +833,13 @@ SHORT_MARGIN = 3000  # symbols the short convergence run goes on after the float
 FIRST_SAMPLE = 14
 SHORT_CHANNEL = "ch04"
 CONVERGENCE_LIMIT = 150000
+
+# Cold start from a single cursor tap, for the convergence target. The far end trains for
+# BLIND, SYNC and the whole of TRAIN_CFG.MIN.
+COLD = RECOMMENDED.copy(
+    cold=1, agc_gain=0x100, dfe_hold=1, gear_train=1, train_verify=255, train_mismatch=64,
+    freeze_thr=0, agc_target=0x1800, agc_sh0=7, agc_len0=256, agc_len=2048, train_min=0xFFFF,
+    gear_len=(1, 64, 256), gear_ffe=(14, 13, 14, 15), gear_dfe=(14, 11, 12, 13))
 
 
 def seed_of(name):
@@ -887,6 +898,28 @@ def print_row(r):
         print("    symbol %d: %s" % (k, what))
 
 
+def write_convergence(row):
+    write_results(os.path.join(ADAPT_DIR, "convergence.txt"), [row],
+                  "Cold start on the worst channel at the noise level where this model reaches "
+                  "24 dB from a warm start, lock required within %d symbols." % CONVERGENCE_LIMIT)
+
+
+def write_cold(overrides):
+    with open(os.path.join(ADAPT_DIR, "convergence.txt")) as handle:
+        rows = [line.split() for line in handle if not line.startswith("//") and line.strip()]
+    name, sigma = rows[0][0], float(rows[0][1])
+    cfg = COLD
+    for item in overrides:
+        field, _, text = item.partition("=")
+        cfg = cfg.copy(**{field: ast.literal_eval(text)})
+    channel = {ch.name: ch for ch in load_set()}[name]
+    conv = run_one((channel, cfg, sigma, PLANS["convergence_cold"]))
+    print_row(conv)
+    write_startup(os.path.join(ADAPT_DIR, "startup_cold.txt"), cfg)
+    write_convergence(conv)
+    return 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Float64 model of the adaptive equalizer: "
                                      "converged SNR and start-up on the channel set.")
@@ -894,6 +927,9 @@ def main(argv=None):
     parser.add_argument("--sigma", type=float, default=None, help="AWGN at the ADC")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--write", action="store_true", help="rewrite the case tables")
+    parser.add_argument("--write-cold", action="store_true",
+                        help="rewrite only the cold start-up and the convergence table, at the "
+                        "noise of the present convergence table")
     parser.add_argument("--startup", help="start-up case file to run instead of the recommended "
                         "one (dv/tests/cases/adapt/startup.txt is what the testbench loads)")
     parser.add_argument("--cold", action="store_true",
@@ -908,6 +944,8 @@ def main(argv=None):
     if args.write and (args.channels or args.sigma is not None or args.plan != "accuracy"
                        or args.symbols):
         parser.error("--write runs the whole set at the reference noise")
+    if args.write_cold:
+        return write_cold(args.set)
 
     index = read_index()
     sigma_ref = float(index["reference_sigma"])
@@ -947,7 +985,7 @@ def main(argv=None):
                                      sigma_mmse * 1.3, 8)
     for s, snr in trials:
         print("bisection sigma=%.6g snr=%.2f" % (s, snr))
-    conv = run_one((worst, cfg, sigma_24, PLANS["convergence"]))
+    conv = run_one((worst, COLD, sigma_24, PLANS["convergence_cold"]))
     print_row(conv)
     plan = dict(PLANS["convergence_short"], fields={"train_min": SHORT_TRAIN_MIN})
     conv_short = run_one((worst, cfg, sigma_24, plan))
@@ -963,9 +1001,8 @@ def main(argv=None):
                   "Converged SNR of the set at sigma %.6g." % sigma)
     write_results(os.path.join(ADAPT_DIR, "accuracy_short.txt"), [short],
                   "Short run for CI at sigma %.6g." % sigma)
-    write_results(os.path.join(ADAPT_DIR, "convergence.txt"), [conv],
-                  "Worst channel at the noise level where this model reaches 24 dB, "
-                  "lock required within %d symbols." % CONVERGENCE_LIMIT)
+    write_startup(os.path.join(ADAPT_DIR, "startup_cold.txt"), COLD)
+    write_convergence(conv)
     write_results(os.path.join(ADAPT_DIR, "convergence_short.txt"), [conv_short],
                   "Short convergence run for CI with TRAIN_CFG.MIN = %d, stopped %d symbols "
                   "after this model locks." % (SHORT_TRAIN_MIN, SHORT_MARGIN))

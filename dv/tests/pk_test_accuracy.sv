@@ -10,6 +10,7 @@ int acc_limit = 150000;
 int acc_train_min = -1;  // TRAIN_CFG.MIN override, or -1
 bit [31:0] acc_ctrl = 0;
 int acc_cursor = 8;
+string acc_startup = "startup.txt";  // start-up case in the adaptation cases
 
 // Symbol and error counts from the ports, from restart release on
 bit acc_running = 0;
@@ -50,12 +51,14 @@ task automatic acc_plusargs();
   void'($value$plusargs("WIN_END=%d", acc_window_end));
   void'($value$plusargs("LIMIT=%d", acc_limit));
   void'($value$plusargs("TRAIN_MIN=%d", acc_train_min));
+  void'($value$plusargs("STARTUP=%s", acc_startup));
   if (acc_channel.len() != 4 || acc_channel.substr(0, 1) != "ch")
     $fatal(1, "bad +CHANNEL=%s, expected chNN", acc_channel);
   max_cycles = 32 * longint'((acc_symbols > acc_limit ? acc_symbols : acc_limit) + 4000) + 200000;
 endtask
 
-// Reads the start-up registers and the tail words of the initial bank, written during restart
+// Reads the start-up registers and the bank words of the case, written during restart. The
+// stored bank and gain of the channel come first, and rows after CURSOR replace them.
 task automatic acc_configure(input int channel);
   int fd;
   int count;
@@ -66,7 +69,7 @@ task automatic acc_configure(input int channel);
   string line;
   string path;
   bit [15:0] gain;
-  path = $sformatf("%s/adapt/startup.txt", cases_dir);
+  path = $sformatf("%s/adapt/%s", cases_dir, acc_startup);
   fd = $fopen(path, "r");
   if (fd == 0) $fatal(1, "cannot open %s", path);
   if ($fgets(line, fd) == 0 || line.substr(0, 1) != "//") $fatal(1, "no header in %s", path);
@@ -114,8 +117,8 @@ task automatic acc_start();
   release_restart(acc_ctrl);
   acc_running = 1;
   acc_symbol = first_symbol(acc_cursor);
-  $display("[acc] %s sigma %g seed %0d, first ADC sample %0d, restart released in cycle %0d",
-           acc_channel, acc_sigma, seed, u_src.sample_count(), cyc);
+  $display("[acc] %s sigma %g seed %0d, start-up %s, first ADC sample %0d, restart released in cycle %0d",
+           acc_channel, acc_sigma, seed, acc_startup, u_src.sample_count(), cyc);
 endtask
 
 // Runs up to a symbol number, reading STATUS now and then so the model checks it
