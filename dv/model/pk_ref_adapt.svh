@@ -14,6 +14,7 @@
     longint adapt_c;  // decisions since restart in BLIND to DATA
     int freeze_left;
     pk_ref_sym upd_q[$];  // decided symbols waiting for the boundary that proposes them
+    longint sat_adapt_t[$];  // cycles of pending CNT_SAT_ADAPT counts
 
     // BOUNDARY BOOKKEEPING
     int bound_k;  // symbol of the boundary being processed
@@ -232,7 +233,17 @@
         if (syms[i].windowed && syms[i].tail_sat && syms[i].t_bound == cyc) begin
           cnt_inc[CNT_SAT_TAIL]++;
           ev_set[EV_SAT] = 1;
+          if (verbose > 1) $display("[model] cyc %0d tail saturation of symbol %0d", cyc, syms[i].k);
         end
+      end
+    endfunction
+
+    // The adaptation saturation of symbol k counts 15 cycles after boundary k + 1
+    function void adapt_sat_count();
+      while (sat_adapt_t.size() > 0 && sat_adapt_t[0] <= cyc) begin
+        if (sat_adapt_t.pop_front() != cyc) continue;
+        cnt_inc[CNT_SAT_ADAPT]++;
+        ev_set[EV_SAT] = 1;
       end
     endfunction
 
@@ -453,10 +464,7 @@
         pk_ref_sym u = upd_q.pop_front();
         if (u.upd_any && rb_land_k != bound_k && rb_land_k != m && !slip_after(bound_k))
           make_proposal(u);
-        if (u.adapt_sat) begin
-          cnt_inc[CNT_SAT_ADAPT]++;
-          ev_set[EV_SAT] = 1;
-        end
+        if (u.adapt_sat) sat_adapt_t.push_back(cyc + 15);
       end
 
       // invariants of the active bank

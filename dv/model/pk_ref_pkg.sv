@@ -1383,6 +1383,7 @@ package pk_ref_pkg;
         if (tr_enable != 0) tr_cycle();
         foreach (syms[i]) if (syms[i].t_bound == cyc) boundary(syms[i]);
         tail_count();
+        adapt_sat_count();
         budget();
       end else begin
         if (commit_pend && !commit_fin && cyc >= commit_t + 8) resolve_commit();

@@ -510,7 +510,7 @@ task automatic test_adapt_commit_rollback();
     qrd(R_EVENT, d);
     expect_relock(2000);
   end
-  track_after_relock(600 * len_scale);
+  track_after_relock(1000 * len_scale);
   min_decisions = 1000;
 endtask
 
@@ -545,9 +545,10 @@ task automatic test_tail_sat_limit();
   bank_buf = link_words;
   write_shadow();
   commit_and_wait(1);
-  for (int i = 0; i < 4; i++) begin
-    wait_cycles(9);
+  for (int i = 0; i < 6; i++) begin
+    wait_cycles(3);
     rd(R_EVENT, d);
+    rd(12'(R_CNT + 4 * CNT_SAT_TAIL), d);
   end
   qwr(R_CTRL, CTRL_RUN);
   wait_snapshot(1500);
