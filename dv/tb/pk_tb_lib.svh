@@ -317,6 +317,7 @@ task automatic run_test(input string name);
     "convergence": test_convergence();
 
     "adapt_startup": test_adapt_startup();
+    "adapt_startup_inverted": test_adapt_startup_inverted();
     "tails_fixed": test_tails_fixed();
     "adapt_recovery": test_adapt_recovery();
     "adapt_project": test_adapt_project();

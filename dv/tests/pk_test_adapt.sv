@@ -132,16 +132,22 @@ endtask
 // START-UP
 // Cold start from a single cursor tap through every state to lock, on a benign channel. The DFE
 // is held through BLIND and SYNC, the gears count from TRAIN and SYNC tolerates a few failed
-// predictions.
-task automatic test_adapt_startup();
+// predictions. With a negative tap the blind start equalizes upside down, so the first seed
+// fails, the second one synchronizes with the inverted polarity and TRAIN turns the tap over.
+task automatic cold_start(input bit inverted);
   bit [31:0] d;
   bit dfe_moved = 0;
   bit gear_early = 0;
   bit [7:0] seen = 0;
+  int cursor = plus_int("CURSOR", START_CURSOR);
   src_init(plus_int("CH", 4), 0.002);
   reset_dut();
-  adapt_configure(plus_int("CURSOR", START_CURSOR), AD_FFE | AD_DFE | AD_GAIN | AD_POLE |
-                  AD_BLIND | AD_TRACK | AD_DFE_HOLD | AD_GEAR_TRAIN);
+  adapt_configure(cursor, AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK |
+                  AD_DFE_HOLD | AD_GEAR_TRAIN);
+  if (inverted) begin
+    bank_buf[cursor] = -'h20_0000;
+    load_bank();
+  end
   wr(R_TRAIN_CFG, (32'd4 << 24) | (32'd32 << 16) | 32'd1024);
   apply_overrides();
   start_link(8000, plus_int("CTRL", CTRL_ADAPT));
@@ -157,7 +163,11 @@ task automatic test_adapt_startup();
     if (!seen[st]) fail($sformatf("state %0d was never seen on the way to TRAIN", st));
   if (dfe_moved) fail("the DFE moved before TRAIN with DFE_HOLD set");
   if (gear_early) fail("the gear count ran before TRAIN with GEAR_TRAIN set");
-  $display("[tb] TRAIN after %0d decisions, %0d seeds dropped", model.n_dec, model.n_seed_drops);
+  $display("[tb] TRAIN after %0d decisions, %0d seeds dropped, polarity %s", model.n_dec,
+           model.n_seed_drops, model.sync_inv ? "inverted" : "true");
+  if (inverted && (model.n_seed_drops == 0 || !model.sync_inv))
+    fail("the upside-down start did not synchronize with the inverted polarity");
+  if (!inverted && model.sync_inv) fail("synchronized with the inverted polarity");
   expect_lock(plus_int("LOCK_WITHIN", 9000) * len_scale, 0);
   capture_read();
   for (int i = 0; i < 10; i++) begin
@@ -171,7 +181,16 @@ task automatic test_adapt_startup();
   if (model.bank_a[W_G1] == 0 && model.bank_a[W_G2] == 0) fail("the tail gains never moved");
   if (model.bank_a[W_P1] == pole_word(0.95) && model.bank_a[W_P2] == pole_word(0.80))
     fail("the poles never moved");
+  if (model.bank_a[cursor] <= 0) fail($sformatf("cursor tap %0d at lock", model.bank_a[cursor]));
   min_decisions = 2000;
+endtask
+
+task automatic test_adapt_startup();
+  cold_start(0);
+endtask
+
+task automatic test_adapt_startup_inverted();
+  cold_start(1);
 endtask
 
 // FIXED TAILS
