@@ -48,7 +48,7 @@ TOP_TESTS += \
 	adapt_startup:0_0_1:171 tails_fixed:0_0_1:172 tails_fixed:0_0_0:173 adapt_recovery:0_0_1:174 \
 	adapt_project:0_0_1:175 adapt_biquad_merge:0_0_1:176 adapt_impulse_handover:0_0_1:177 \
 	adapt_commit_rollback:0_0_1:178 tail_sat_limit:0_0_1:179 adapt_freeze:0_0_1:180 \
-	adapt_gears:0_0_1:181 adapt_startup:0_0_0:182
+	adapt_gears:0_0_1:181 adapt_startup:0_0_0:182 adapt_startup_inverted:0_0_1:183
 
 # Long versions, outside the per-landing run
 TOP_LONG_TESTS := \
@@ -119,8 +119,7 @@ TOP_XFAIL := \
 	ec_converge.1_0_1 ec_window.1_0_1 ec_tx_faults.1_0_1 ec_reset.1_0_1 ec_converge.1_1_1 \
 	tr_acquire_phase.0_1_1 tr_acquire_slow.0_1_1 tr_slip.0_1_1 tr_cursor_slips.0_1_1 \
 	tr_acquire_fast.1_1_1 tr_acquire_slow.1_1_1 tr_slip.1_1_1 tr_cursor_slips.1_1_1 \
-	tr_drift.1_1_1 \
-	adapt_recovery.0_0_1 adapt_project.0_0_1 adapt_commit_rollback.0_0_1 tail_sat_limit.0_0_1
+	tr_drift.1_1_1
 
 top_field = $(word $(2),$(subst :, ,$(1)))
 
