@@ -1208,7 +1208,7 @@ in these points:
 
 The far end must send the PRBS until the receiver has handed over, so the
 agreed training length must cover BLIND, SYNC and the whole of TRAIN_CFG.MIN.
-On the worst channel BLIND and SYNC take about 11,000 symbols, and the
+On the worst channel BLIND and SYNC take about 10,500 symbols, and the
 convergence run sends 80,000 symbols of PRBS.
 
 The cold start programs these registers. The others keep the values of a warm
