@@ -1197,7 +1197,7 @@ in these points:
   fully open.
 * ADAPT_CFG.GEAR_TRAIN starts the gear count at TRAIN, so the training steps do
   not depend on the length of the blind start.
-* The DFE steps of TRAIN are eight times those of a warm start, and TRAIN lasts
+* The DFE steps of TRAIN are sixteen times those of a warm start, and TRAIN lasts
   the longest TRAIN_CFG.MIN. BLIND leaves the FFE as a linear equalizer that
   cancels the post-cursor ISI itself. TRAIN has to move that work to the DFE,
   and at a low noise level the past symbols are almost a linear function of
