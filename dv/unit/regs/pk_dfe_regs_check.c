@@ -20,9 +20,11 @@ typedef char pk_check_gear_fields[((PK_AGC_GEAR_SH0_MASK | PK_AGC_GEAR_SH1_MASK 
                                    PK_AGC_GEAR_MASK) ? 1 : -1];
 typedef char pk_check_blw_fields[((PK_BLW_CFG_MU_MASK | PK_BLW_CFG_LEAK_MASK) == PK_BLW_CFG_MASK) ? 1 : -1];
 typedef char pk_check_freeze_fields[((PK_FREEZE_THR_MASK | PK_FREEZE_HOLD_MASK) == PK_FREEZE_MASK) ? 1 : -1];
-typedef char pk_check_train_fields[((PK_TRAIN_CFG_MIN_MASK | PK_TRAIN_CFG_VERIFY_MASK) == PK_TRAIN_CFG_MASK) ? 1 : -1];
+typedef char pk_check_train_fields[((PK_TRAIN_CFG_MIN_MASK | PK_TRAIN_CFG_VERIFY_MASK |
+                                     PK_TRAIN_CFG_MISMATCH_MASK) == PK_TRAIN_CFG_MASK) ? 1 : -1];
 typedef char pk_check_adapt_fields[((PK_ADAPT_CFG_FFE_MASK | PK_ADAPT_CFG_DFE_MASK | PK_ADAPT_CFG_GAIN_MASK |
                                      PK_ADAPT_CFG_POLE_MASK | PK_ADAPT_CFG_BLIND_MASK | PK_ADAPT_CFG_TRACK_MASK |
+                                     PK_ADAPT_CFG_DFE_HOLD_MASK | PK_ADAPT_CFG_GEAR_TRAIN_MASK |
                                      PK_ADAPT_CFG_GAIN_START_MASK | PK_ADAPT_CFG_POLE_START_MASK) ==
                                     PK_ADAPT_CFG_MASK) ? 1 : -1];
 typedef char pk_check_adapt_pole_bit[(PK_ADAPT_CFG_POLE_MASK == (1u << PK_ADAPT_POLE)) ? 1 : -1];
