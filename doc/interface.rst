@@ -1338,6 +1338,14 @@ A wrong seed fails about half of its predictions, so it is dropped after about
 of its V predictions. T should lie well between the two, for example V = 255
 and T = 64 for error rates up to about 15 %.
 
+T must not be raised to make up for a closed eye. Decisions sliced from a
+dispersive line also follow products of delayed symbols, and each such product
+is another shift of the same sequence, so a wrong shift can pass with a large
+T and TRAIN then trains towards a delay the equalizer cannot reach. In the
+float64 model of the worst channel, SYNC on the decisions of a single cursor
+tap accepted such a shift with T = 96. BLIND must first bring M below
+THR_BLIND.
+
 Budgets and alarm
 ~~~~~~~~~~~~~~~~~
 
