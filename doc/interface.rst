@@ -896,6 +896,21 @@ and a fin fall in one cycle.
 The pre and fin strobes keep the schedule of "Symbol schedule and bank
 window" whatever the forms and slips.
 
+The cubic is exact only at M = 0. At other fractions it attenuates and delays
+the band above a quarter of the sample rate by an amount that depends on mu,
+and a T/2 FFE relies on that band. A fixed FFE bank therefore equalizes well
+only near the fraction at which it was trained. On long-line channels a bank
+trained on ADC samples (mu = 0) can leave an MSE of about 0.3 LU^2 near
+mu = 0.4, above the default THR_LOCK_OFF, while a bank trained over the whole
+range of mu stays near 0.04 LU^2. Note that mu follows the line. When the ADC
+samples fall a fraction f of a sample after the instants a bank was trained
+for, the loop settles at mu = 1 - f, and a frequency offset moves mu through
+every value once per 1/|offset| samples (5,000 samples at 200 ppm). With fixed
+FFE coefficients, timing recovery therefore needs a bank trained over the
+whole range of mu, or, without a frequency offset, one trained at the fraction
+where the loop settles. Otherwise the FFE must track in DATA
+(ADAPT_CFG.TRACK).
+
 Loop
 ^^^^
 
@@ -1094,7 +1109,7 @@ of symbol k:
    * - IDLE, AGC, FAIL
      - none
    * - BLIND, SYNC
-     - FFE and DFE, only when ADAPT_CFG.BLIND is set
+     - FFE and DFE, only when ADAPT_CFG.BLIND is set, and the FFE alone when ADAPT_CFG.DFE_HOLD is also set
    * - TRAIN
      - FFE and DFE, gains once t >= 64 * ADAPT_CFG.GAIN_START, poles once t >= 64 * ADAPT_CFG.POLE_START, where t is the number of decisions made in TRAIN before symbol k
    * - DATA
@@ -1123,7 +1138,11 @@ The update of symbol k uses CTRL.ADAPT_EN, ADAPT_CFG, the gear tables, GEAR_LEN
 and FREEZE as they stand in the dec_strobe cycle of symbol k. Every proposal is
 a whole bank: the words that are not updated are those of A after boundary
 k + 1. A word that saturates, and a sensitivity or gradient
-factor that saturates, counts once per symbol in CNT_SAT_ADAPT.
+factor that saturates, counts once per symbol in CNT_SAT_ADAPT. The count of
+symbol k and the EVENT.SAT it sets are made in the 15th cycle after boundary
+k + 1, once every word of the proposal is known, which is still before
+boundary k + 2 at 16-cycle spacing. A restart in or before that cycle drops
+the count.
 
 Gears
 ^^^^^
@@ -1135,17 +1154,106 @@ L0, L1, L2 the lengths of GEAR_LEN. Symbol k uses gear 0 while c < 64 L0,
 gear 1 while c < 64 (L0 + L1), gear 2 while c < 64 (L0 + L1 + L2) and gear 3
 after that. A length of zero skips its gear.
 
+With ADAPT_CFG.GEAR_TRAIN set, c counts only the decisions made in TRAIN and
+DATA. BLIND and SYNC then run in the gear of c = 0, and TRAIN starts in it
+however long the blind start took.
+
 Start-up
 ^^^^^^^^
 
-Software programs the configuration and an initial bank (usually a single FFE
-tap of one at the cursor) by a commit during restart, then clears
-CTRL.RESTART. The AGC sets the level, BLIND adapts the FFE and DFE on
-two-level decisions while the far end sends its two-level PRBS, SYNC locks the
-PRBS generator, TRAIN adds the tail gains and then the poles at their start
-counts, and the sequencer hands over to PAM-8 decisions when the MSE falls
-below THR_HANDOVER. With ADAPT_CFG.TRACK set the engine keeps tracking in
-DATA.
+Software programs the configuration and an initial bank by a commit during
+restart, then clears CTRL.RESTART. The AGC sets the level, BLIND adapts the
+equalizer on two-level decisions while the far end sends its two-level PRBS,
+SYNC locks the PRBS generator, TRAIN adds the tail gains and then the poles at
+their start counts, and the sequencer hands over to PAM-8 decisions when the
+MSE falls below THR_HANDOVER. With ADAPT_CFG.TRACK set the engine keeps
+tracking in DATA.
+
+A warm start loads a bank saved from an earlier link, together with its AGC
+gain. A cold start loads a single FFE tap of one at the cursor, every other FFE
+and DFE word zero, and keeps the reset AGC gain.
+
+From a single cursor tap on a long line the two-level eye is closed. On the
+worst channel of our set a quarter of the raw decisions are wrong, and a DFE
+that adapts on them feeds its own errors back until it locks into a
+self-sustaining error sequence. A cold start therefore differs from a warm one
+in these points:
+
+* ADAPT_CFG.DFE_HOLD keeps the DFE at zero in BLIND and SYNC, so decision
+  errors cannot propagate, and the FFE alone opens the eye as a linear
+  equalizer.
+* The AGC settles within the AGC state, with a fast gear 0 that lasts the
+  whole state. A gain that is still rising in BLIND changes the eye under the
+  blind equalizer.
+* AGC_TARGET is set above the two-level amplitude, so the blind equalizer
+  starts with too much gain and the decision-directed error pulls the gain
+  down while it shapes the response. Started at or below the amplitude it
+  stalls in a partly open eye.
+* The FFE step of gear 0 is small, because a fast blind step lets the FFE
+  settle on a wrong solution, often the inverted one. Gear 0 lasts only 64
+  decisions of TRAIN.
+* The PRBS synchronization tolerates decision errors and an inverted
+  equalizer (see "PRBS synchronization"), so SYNC can start before the eye is
+  fully open.
+* ADAPT_CFG.GEAR_TRAIN starts the gear count at TRAIN, so the training steps do
+  not depend on the length of the blind start.
+* The DFE steps of TRAIN are sixteen times those of a warm start, and TRAIN lasts
+  the longest TRAIN_CFG.MIN. BLIND leaves the FFE as a linear equalizer that
+  cancels the post-cursor ISI itself. TRAIN has to move that work to the DFE,
+  and at a low noise level the past symbols are almost a linear function of
+  the FFE's samples, so the error surface is nearly flat in that direction.
+* FREEZE.THR is zero, because nearly every error of the blind start and of the
+  first symbols after an inverted synchronization lies above any useful
+  threshold.
+
+The far end must send the PRBS until the receiver has handed over, so the
+agreed training length must cover BLIND, SYNC and the whole of TRAIN_CFG.MIN.
+On the worst channel BLIND and SYNC take about 10,500 symbols, and the
+convergence run sends 80,000 symbols of PRBS.
+
+The cold start programs these registers. The others keep the values of a warm
+start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - setting
+   * - AGC_TARGET
+     - 0x1800
+     - mean abs(u) of 6.0
+   * - AGC_GEAR
+     - 0x0100_0207
+     - SH0 7 for 4,096 samples, then SH1 16
+   * - AGC_LEN
+     - 0x800
+     - 2,048 decisions in AGC
+   * - TRAIN_CFG
+     - 0x40FF_FFFF
+     - MIN 65,535, VERIFY 255, MISMATCH 64
+   * - ADAPT_CFG
+     - 0x0020_08FF
+     - every group, BLIND, TRACK, DFE_HOLD, GEAR_TRAIN, tail gains after 512
+       and poles after 2,048 decisions of TRAIN
+   * - GEAR_FFE
+     - 0x0007_B9AE
+     - shifts 14, 13, 14, 15
+   * - GEAR_DFE
+     - 0x0006_B16E
+     - shifts 14, 11, 12, 13
+   * - GEAR_LEN
+     - 0x1001_0001
+     - L0 1, L1 64, L2 256
+   * - FREEZE
+     - 0x0008_0000
+     - THR 0, HOLD 8
+   * - AGC_GAIN
+     - 0x100
+     - reset value, a gain of one
+   * - bank words 0 to 47
+     - 0x20_0000 at the cursor, else 0
+     - one FFE tap of 1.0 at CURSOR
 
 Sequencer
 ---------
@@ -1197,12 +1305,46 @@ PRBS synchronization
 ~~~~~~~~~~~~~~~~~~~~
 
 The training sequence is b[i] = b[i-14] xor b[i-15] (x^15 + x^14 + 1), sent as
-d = 6 for a one and d = 1 for a zero. In SYNC the sequencer shifts the bits of
-15 consecutive decisions (1 for d2 = 6) into its generator. It then predicts
-every following bit and compares it with the decision. TRAIN_CFG.VERIFY correct
-predictions in a row finish the synchronization. A wrong prediction restarts
-the seeding with the next decision. In TRAIN the reference symbol of each
-symbol is the next bit of the generator, which advances once per decision.
+d = 6 for a one and d = 1 for a zero. In SYNC the sequencer takes one bit from
+each decision, 1 for d2 = 6 and 0 for d2 = 1, or the inverse while the seed
+polarity is inverted. It shifts the bits of 15 consecutive decisions into its
+generator as the seed. After the seed the generator runs on its own. For each
+following decision it produces its next bit, shifts it in and compares it
+with the decision bit. With V = TRAIN_CFG.VERIFY and T = TRAIN_CFG.MISMATCH,
+after each decision:
+
+* a seed of fifteen zeros is dropped, because it is the fixed point of the
+  generator;
+* a seed is dropped as soon as more than T of its predictions have failed;
+* otherwise the synchronization is done with prediction V, or with the last
+  seed decision when V = 0.
+
+A dropped seed inverts the polarity for the next one, and seeding starts again
+with the next decision. The first seed after entry to SYNC is not inverted.
+With T = 0 a seed needs V correct predictions in a row.
+
+The inverted polarity serves a far-end signal that the blind start has
+equalized upside down. Its inverted bits are the true sequence, so the
+generator holds the true sequence either way, and TRAIN trains the equalizer
+towards the true polarity. A receiver whose decisions are stuck at one level
+drops every seed, as a zero seed in one polarity and on its predictions in the
+other, and stays in SYNC until its budget runs out.
+
+In TRAIN the reference symbol of each symbol is the next bit of the
+generator, which advances once per decision.
+
+A wrong seed fails about half of its predictions, so it is dropped after about
+2 (T + 1) of them. A right seed on decisions with error rate p fails about p V
+of its V predictions. T should lie well between the two, for example V = 255
+and T = 64 for error rates up to about 15 %.
+
+T must not be raised to make up for a closed eye. Decisions sliced from a
+dispersive line also follow products of delayed symbols, and each such product
+is another shift of the same sequence, so a wrong shift can pass with a large
+T and TRAIN then trains towards a delay the equalizer cannot reach. In the
+float64 model of the worst channel, SYNC on the decisions of a single cursor
+tap accepted such a shift with T = 96. BLIND must first bring M below
+THR_BLIND.
 
 Budgets and alarm
 ~~~~~~~~~~~~~~~~~
@@ -1502,7 +1644,7 @@ ignore writes.
      - TRAIN_CFG
      - RW
      - 0x0040_0400
-     - [15:0] MIN decisions in TRAIN, [23:16] VERIFY
+     - [15:0] MIN decisions in TRAIN, [23:16] VERIFY predictions, [31:24] MISMATCH (failed predictions tolerated)
    * - 0x070
      - BUDGET_AGC
      - RW
@@ -1532,7 +1674,7 @@ ignore writes.
      - ADAPT_CFG
      - RW
      - 0
-     - [0] FFE, [1] DFE, [2] GAIN, [3] POLE group enables, [4] BLIND, [5] TRACK, [15:8] GAIN_START, [23:16] POLE_START (units of 64 decisions in TRAIN)
+     - [0] FFE, [1] DFE, [2] GAIN, [3] POLE group enables, [4] BLIND, [5] TRACK, [6] DFE_HOLD (no DFE update in BLIND and SYNC), [7] GEAR_TRAIN (gear count from TRAIN), [15:8] GAIN_START, [23:16] POLE_START (units of 64 decisions in TRAIN)
    * - 0x0A4 to 0x0B0
      - GEAR_FFE, GEAR_DFE, GEAR_GAIN, GEAR_POLE
      - RW

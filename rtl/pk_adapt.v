@@ -345,6 +345,7 @@ module pk_adapt #(
   wire dec_blind_state;
   wire dec_data_state;
   wire dec_fir_ok;
+  wire dec_dfe_ok;
   wire dec_gain_ok;
   wire dec_pole_ok;
   wire [CU_W-1:0] dec_len0;
@@ -358,10 +359,13 @@ module pk_adapt #(
   assign dec_blind_state = (sym_state_q == PK_SEQ_BLIND) | (sym_state_q == PK_SEQ_SYNC);
   assign dec_train_state = sym_state_q == PK_SEQ_TRAIN;
   assign dec_data_state = sym_state_q == PK_SEQ_DATA;
-  assign dec_run_state = dec_blind_state | dec_train_state | dec_data_state;
+  assign dec_run_state = (dec_blind_state & ~cfg_adapt[PK_ADAPT_GEAR_TRAIN]) | dec_train_state |
+      dec_data_state;
 
   assign dec_fir_ok = cfg_adapt_en & ((dec_blind_state & cfg_adapt[PK_ADAPT_BLIND]) |
       dec_train_state | (dec_data_state & cfg_adapt[PK_ADAPT_TRACK]));
+  assign dec_dfe_ok = dec_fir_ok & cfg_adapt[PK_ADAPT_DFE] &
+      ~(dec_blind_state & cfg_adapt[PK_ADAPT_DFE_HOLD]);
   assign dec_gain_ok = cfg_adapt_en & cfg_adapt[PK_ADAPT_GAIN] & ((dec_train_state &
       (dec_train_q >= cfg_adapt[PK_ADAPT_GAIN_START_LSB+:PK_ADAPT_START_W])) |
       (dec_data_state & cfg_adapt[PK_ADAPT_TRACK]));
@@ -415,7 +419,7 @@ module pk_adapt #(
     end else if (dec_strobe) begin
       dec_e_q        <= dec_error;
       dec_grp_ffe_q  <= dec_fir_ok & cfg_adapt[PK_ADAPT_FFE];
-      dec_grp_dfe_q  <= dec_fir_ok & cfg_adapt[PK_ADAPT_DFE];
+      dec_grp_dfe_q  <= dec_dfe_ok;
       dec_grp_gain_q <= dec_gain_ok;
       dec_grp_pole_q <= dec_pole_ok;
       dec_sh_ffe_q   <= cfg_gear_ffe[dec_gear*PK_GEAR_SH_W+:PK_GEAR_SH_W];
@@ -607,30 +611,52 @@ module pk_adapt #(
   // EXTRA POLE PRECISION
   reg [POLES*X_EXT-1:0] x_q;  // fraction bits below the poles of A
   reg [POLES*X_EXT-1:0] x_prop_q;  // those of the latest proposal
+  reg [POLES*PK_WORD_W-1:0] x_word_q;  // pole words of the latest proposal
+  reg x_check_q;  // a proposal was taken at the last boundary
   wire [LANES-1:0] lane_wr_en;
   wire [LANES*PK_BANK_AW-1:0] lane_wr_idx;
   wire [LANES*PK_WORD_W-1:0] lane_wr_data;
   wire [LANES*X_EXT-1:0] lane_wr_x;
   wire [LANES-1:0] lane_wr_sat;
 
+  // A taken proposal may carry projected poles. In the cycle after the
+  // boundary, a pole of A that differs from the proposed word was moved by
+  // the projection and loses its extra bits. The poles are first read three
+  // cycles after the boundary, so the clear is in time.
   integer pole;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      x_q      <= {(POLES * X_EXT) {1'b0}};
-      x_prop_q <= {(POLES * X_EXT) {1'b0}};
+      x_q       <= {(POLES * X_EXT) {1'b0}};
+      x_prop_q  <= {(POLES * X_EXT) {1'b0}};
+      x_word_q  <= {(POLES * PK_WORD_W) {1'b0}};
+      x_check_q <= 1'b0;
     end else if (dp_restart) begin
-      x_q      <= {(POLES * X_EXT) {1'b0}};
-      x_prop_q <= {(POLES * X_EXT) {1'b0}};
+      x_q       <= {(POLES * X_EXT) {1'b0}};
+      x_prop_q  <= {(POLES * X_EXT) {1'b0}};
+      x_check_q <= 1'b0;
     end else begin
+      x_check_q <= bnd_prop_take;
       if (bnd_a_reload) begin
         x_q <= {(POLES * X_EXT) {1'b0}};
       end else if (bnd_prop_take) begin
         x_q <= x_prop_q;
+      end else if (x_check_q) begin
+        for (pole = 0; pole < POLES; pole = pole + 1) begin
+          if (mon_bank_a[(PK_BK_P1+pole)*PK_WORD_W+:PK_WORD_W] !=
+              x_word_q[pole*PK_WORD_W+:PK_WORD_W]) begin
+            x_q[pole*X_EXT+:X_EXT] <= {X_EXT{1'b0}};
+          end
+        end
       end
+
+      // Proposed pole words, as written or as A holds them
       if (upd_act && upd_ph == PH_XCAP) begin
         for (pole = 0; pole < POLES; pole = pole + 1) begin
           x_prop_q[pole*X_EXT+:X_EXT] <= lane_wr_en[pole] ? lane_wr_x[pole*X_EXT+:X_EXT] :
               x_q[pole*X_EXT+:X_EXT];
+          x_word_q[pole*PK_WORD_W+:PK_WORD_W] <= lane_wr_en[pole] ?
+              lane_wr_data[pole*PK_WORD_W+:PK_WORD_W] :
+              mon_bank_a[(PK_BK_P1+pole)*PK_WORD_W+:PK_WORD_W];
         end
       end
     end

@@ -1,4 +1,5 @@
 import argparse
+import ast
 import math
 import os
 import sys
@@ -82,6 +83,7 @@ class Startup:
         self.agc_len = 0x100
         self.train_min = 0x4000
         self.train_verify = 64
+        self.train_mismatch = 0
         self.budgets = (0x2000, 0x10000, 0x4000, 0x40000, 0x10000)
         self.snap_en = 1
 
@@ -89,6 +91,8 @@ class Startup:
         self.adapt_groups = (1, 1, 1, 1)  # FFE, DFE, GAIN, POLE
         self.adapt_blind = 1
         self.adapt_track = 1
+        self.dfe_hold = 0
+        self.gear_train = 0
         self.gain_start = 8
         self.pole_start = 32
         self.gear_ffe = (12, 13, 14, 15)
@@ -99,8 +103,10 @@ class Startup:
         self.freeze_thr = 0x200
         self.freeze_hold = 8
 
-        # Initial bank: one FFE tap at the cursor and starting poles
+        # Initial bank: one FFE tap at the cursor and starting poles. A cold start begins from
+        # this bank on every channel, a warm one from the channel's stored FFE and DFE words.
         self.cursor_tap = 0x200000  # S24F21, 1.0
+        self.cold = 0
         self.initial_bank = None
         self.poles = (round(0.995 * 2 ** 22), round(0.95 * 2 ** 22), round(-1.8 * 2 ** 22),
                       round(0.81 * 2 ** 22))
@@ -138,14 +144,15 @@ class Startup:
     def adapt_cfg(self):
         f, d, g, p = self.adapt_groups
         return (f | (d << 1) | (g << 2) | (p << 3) | (self.adapt_blind << 4)
-                | (self.adapt_track << 5) | (self.gain_start << 8) | (self.pole_start << 16))
+                | (self.adapt_track << 5) | (self.dfe_hold << 6) | (self.gear_train << 7)
+                | (self.gain_start << 8) | (self.pole_start << 16))
 
     @staticmethod
     def gear_word(shifts):
         return sum(s << (5 * i) for i, s in enumerate(shifts))
 
     def bank(self):
-        if self.initial_bank is not None:
+        if self.initial_bank is not None and not self.cold:
             return list(self.initial_bank)
         words = [0] * 55
         words[self.cursor] = self.cursor_tap
@@ -174,7 +181,8 @@ class Startup:
             ("SNAP_COUNT", self.snap_count),
             ("ROLLBACK_CFG", self.rollback_limit),
             ("AGC_LEN", self.agc_len),
-            ("TRAIN_CFG", self.train_min | (self.train_verify << 16)),
+            ("TRAIN_CFG", self.train_min | (self.train_verify << 16)
+             | (self.train_mismatch << 24)),
             ("BUDGET_AGC", b[0]),
             ("BUDGET_BLIND", b[1]),
             ("BUDGET_SYNC", b[2]),
@@ -192,7 +200,102 @@ class Startup:
         return [(REG[name], value & 0xFFFFFFFF, name) for name, value in rows]
 
 
+    # DECODING A START-UP CASE
+    def set_register(self, name, value):
+        def field(lsb, width):
+            return (value >> lsb) & ((1 << width) - 1)
+
+        def shifts(word):
+            return tuple(field(5 * i, 5) for i in range(4))
+
+        if name == "CURSOR":
+            self.cursor = field(0, 5)
+        elif name == "FFE_MASK":
+            self.ffe_mask = value
+        elif name == "DFE_MASK":
+            self.dfe_mask = field(0, 16)
+        elif name == "TAIL_CFG":
+            self.tail_start = (field(0, 4) + 1, field(4, 4) + 1, field(8, 4) + 1)
+            self.tail_enable = (field(16, 1), field(17, 1), field(18, 1))
+            self.sat_limit = field(24, 8)
+        elif name == "RMAX":
+            self.rmax = field(0, 22)
+        elif name == "AGC_TARGET":
+            self.agc_target = field(0, 16)
+        elif name == "AGC_GEAR":
+            self.agc_sh0, self.agc_sh1, self.agc_len0 = field(0, 5), field(5, 5), field(16, 16)
+        elif name == "AGC_GAIN":
+            self.agc_gain = field(0, 16)
+        elif name == "BLW_CFG":
+            self.blw_mu, self.blw_leak = field(0, 5), field(8, 5)
+        elif name == "MSE_CFG":
+            self.mse_shift = field(0, 4)
+        elif name in ("THR_BLIND", "THR_HANDOVER", "THR_LOCK_ON", "THR_LOCK_OFF", "THR_ROLLBACK",
+                      "THR_SNAP"):
+            setattr(self, name.lower(), field(0, 24))
+        elif name == "SNAP_COUNT":
+            self.snap_count = field(0, 16)
+        elif name == "ROLLBACK_CFG":
+            self.rollback_limit = field(0, 8)
+        elif name == "AGC_LEN":
+            self.agc_len = field(0, 20)
+        elif name == "TRAIN_CFG":
+            self.train_min, self.train_verify = field(0, 16), field(16, 8)
+            self.train_mismatch = field(24, 8)
+        elif name.startswith("BUDGET_"):
+            which = ("AGC", "BLIND", "SYNC", "TRAIN", "DATA").index(name[7:])
+            budgets = list(self.budgets)
+            budgets[which] = field(0, 24)
+            self.budgets = tuple(budgets)
+        elif name == "ADAPT_CFG":
+            self.adapt_groups = tuple(field(i, 1) for i in range(4))
+            self.adapt_blind, self.adapt_track = field(4, 1), field(5, 1)
+            self.dfe_hold, self.gear_train = field(6, 1), field(7, 1)
+            self.gain_start, self.pole_start = field(8, 8), field(16, 8)
+        elif name in ("GEAR_FFE", "GEAR_DFE", "GEAR_GAIN", "GEAR_POLE"):
+            setattr(self, name.lower(), shifts(value))
+        elif name == "GEAR_LEN":
+            self.gear_len = (field(0, 10), field(10, 10), field(20, 10))
+        elif name == "FREEZE":
+            self.freeze_thr, self.freeze_hold = field(0, 12), field(16, 12)
+        elif name == "CTRL":
+            self.agc_track = field(CTRL_BITS["AGC_TRACK"], 1)
+            self.blw_en = field(CTRL_BITS["BLW_EN"], 1)
+            self.snap_en = field(CTRL_BITS["SNAP_EN"], 1)
+        else:
+            raise KeyError(name)
+
+
 RECOMMENDED = Startup()
+
+
+def read_startup(path):
+    """Start-up of a case file as the testbench loads it. SHADOW rows 51 to 54 give the starting
+    poles, and FFE and DFE rows that put a single tap at the cursor make a cold start."""
+    cfg = Startup()
+    shadow = {}
+    with open(path) as handle:
+        for line_no, line in enumerate(handle, 1):
+            if line.startswith("//") or not line.strip():
+                continue
+            words = line.split()
+            if len(words) != 3:
+                raise ValueError("%s line %d not understood: %s" % (path, line_no, line))
+            offset, value, name = int(words[0], 16), int(words[1], 16), words[2]
+            if SHADOW <= offset < SHADOW + 4 * 55:
+                word = value & 0xFFFFFF
+                shadow[(offset - SHADOW) // 4] = word - (1 << 24) if word & 0x800000 else word
+            else:
+                cfg.set_register(name, value)
+    cfg.poles = tuple(shadow.get(51 + i, cfg.poles[i]) for i in range(4))
+    taps = [shadow.get(i) for i in range(48)]
+    if all(t is not None for t in taps):
+        cold = [0] * 48
+        cold[cfg.cursor] = taps[cfg.cursor]
+        if taps == cold:
+            cfg.cold = 1
+            cfg.cursor_tap = taps[cfg.cursor]
+    return cfg
 
 
 def read_bank(path):
@@ -353,6 +456,9 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
     gen = 0
     seeded = 0
     verified = 0
+    failed = 0
+    inverted = 0
+    seed_drops = 0
     lock = False
     first_lock = None
     data_lock_seen = False
@@ -387,12 +493,13 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
         if prop is not None and k >= 3:
             pending[(k - 3) % 4] = None
             dc, db, dg, dp = prop
-            accepted = True
 
-            # Region test of the proposed poles, then projection, else the whole bank is rejected
+            # Region test of the proposed poles, then projection. A rejected proposal leaves the
+            # poles alone and still lands its other words.
             if dp is not None:
                 q1, q2 = p1 + dp[0], p2 + dp[1]
                 r1, r2 = (a1 + dp[2], a2 + dp[3]) if enb else (a1, a2)
+                accepted = True
                 if not region_ok(q1, q2, r1, r2, rmax):
                     q1, q2, r1, r2 = project(q1, q2, r1, r2, rmax)
                     if region_ok(q1, q2, r1, r2, rmax):
@@ -402,17 +509,16 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
                         accepted = False
                 if accepted:
                     p1, p2, a1, a2 = q1, q2, r1, r2
-            if accepted:
-                if dc is not None:
-                    c += dc
-                    np.clip(c, -4.0, 4.0, out=c)
-                if db is not None:
-                    b += db
-                    np.clip(b, -4.0, 4.0, out=b)
-                if dg is not None:
-                    g1 = min(1.0, max(-1.0, g1 + dg[0]))
-                    g2 = min(1.0, max(-1.0, g2 + dg[1]))
-                    gb = min(1.0, max(-1.0, gb + dg[2]))
+            if dc is not None:
+                c += dc
+                np.clip(c, -4.0, 4.0, out=c)
+            if db is not None:
+                b += db
+                np.clip(b, -4.0, 4.0, out=b)
+            if dg is not None:
+                g1 = min(1.0, max(-1.0, g1 + dg[0]))
+                g2 = min(1.0, max(-1.0, g2 + dg[1]))
+                gb = min(1.0, max(-1.0, gb + dg[2]))
 
         # SAMPLES 2k AND 2k+1
         st_old = state_hist[1]  # state after symbol k - 2
@@ -491,10 +597,11 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
             blw = min(32.0, max(-32.0, blw + e_loop * blw_mu - blw * blw_leak))
 
         # ADAPTATION
-        counted = st in (BLIND, SYNC, TRAIN, DATA)
+        counted = st in ((TRAIN, DATA) if cfg.gear_train else (BLIND, SYNC, TRAIN, DATA))
         gear = int(np.searchsorted(gear_bounds, gear_count, side="right"))
         if st in (BLIND, SYNC):
-            groups = (f_en, d_en, 0, 0) if cfg.adapt_blind else (0, 0, 0, 0)
+            hold = 0 if cfg.dfe_hold else d_en
+            groups = (f_en, hold, 0, 0) if cfg.adapt_blind else (0, 0, 0, 0)
         elif st == TRAIN:
             groups = (f_en, d_en, g_en if train_count >= 64 * cfg.gain_start else 0,
                       p_en if train_count >= 64 * cfg.pole_start else 0)
@@ -542,20 +649,31 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
             if in_state >= 4 << cfg.mse_shift and mse < thr_blind:
                 new_state = SYNC
         elif state == SYNC:
-            decided = 1 if z >= 0.0 else 0
+            # A dropped seed inverts the polarity of the next one
+            decided = (1 if z >= 0.0 else 0) ^ inverted
+            drop = False
             if seeded < 15:
                 gen = ((gen << 1) | decided) & 0x7FFF
                 seeded += 1
+                if seeded == 15:
+                    if gen == 0:
+                        drop = True
+                    elif cfg.train_verify == 0:
+                        new_state = TRAIN
             else:
                 predicted = ((gen >> 13) ^ (gen >> 14)) & 1
-                if predicted == decided:
-                    gen = ((gen << 1) | decided) & 0x7FFF
-                    verified += 1
-                    if verified >= cfg.train_verify:
-                        new_state = TRAIN
-                else:
-                    seeded = 0
-                    verified = 0
+                gen = ((gen << 1) | predicted) & 0x7FFF
+                verified += 1
+                if predicted != decided:
+                    failed += 1
+                if failed > cfg.train_mismatch:
+                    drop = True
+                elif verified >= cfg.train_verify:
+                    new_state = TRAIN
+            if drop:
+                seeded = verified = failed = 0
+                inverted ^= 1
+                seed_drops += 1
         elif state == TRAIN:
             if in_state >= cfg.train_min and mse < thr_hand:
                 new_state = DATA
@@ -578,6 +696,8 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
             state = new_state
             in_state = 0
             ticks = 0
+            if state == SYNC:
+                seeded = verified = failed = inverted = 0
         state_hist = [state_hist[1], state_hist[2], state]
         blw_hist = [blw_hist[1], blw_hist[2], blw]
         if trace_every and k % trace_every == 0:
@@ -618,6 +738,7 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
         "ffe": c.copy(),
         "dfe": b.copy(),
         "projections": projections,
+        "seed_drops": seed_drops,
         "rejections": rejections,
         "trace": trace,
         "errors": errors,
@@ -628,14 +749,25 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
 # CASE FILES
 
 def write_startup(path, cfg):
-    lines = [HEADER + " Columns: offset and value in hexadecimal, name. The FFE and DFE words and AGC_GAIN come "
-             "from the channel's fixed-coefficient case, the SHADOW rows here override the tail "
-             "gains and poles, and CTRL is written last, without RESTART."]
+    if cfg.cold:
+        bank_note = ("AGC_GAIN and the SHADOW rows here replace the gain and the whole bank of the "
+                     "channel's fixed-coefficient case, so the start is from a single FFE tap at "
+                     "the cursor")
+    else:
+        bank_note = ("The FFE and DFE words and AGC_GAIN come from the channel's "
+                     "fixed-coefficient case, the SHADOW rows here override the tail gains and "
+                     "poles")
+    lines = [HEADER + " Columns: offset and value in hexadecimal, name. " + bank_note
+             + ", and CTRL is written last, without RESTART."]
     for offset, value, name in cfg.registers():
-        if name != "AGC_GAIN":
+        if name != "AGC_GAIN" or cfg.cold:
             lines.append("%03X %08X %s" % (offset, value, name))
-    for i in range(48, 55):
-        word = cfg.poles[i - 51] if i >= 51 else 0
+    first = 0 if cfg.cold else 48
+    for i in range(first, 55):
+        if i < 48:
+            word = cfg.cursor_tap if i == cfg.cursor else 0
+        else:
+            word = cfg.poles[i - 51] if i >= 51 else 0
         lines.append("%03X %08X SHADOW%d" % (SHADOW + 4 * i, word & 0xFFFFFF, i))
     lines.append("%03X %08X CTRL" % (REG["CTRL"], cfg.ctrl()))
     with open(path, "w") as handle:
@@ -681,6 +813,8 @@ def channel_config(cfg, name):
     with open(path) as handle:
         header = handle.readline()
     gain = int(header.split("agc_gain=0x")[1].split()[0], 16)
+    if cfg.cold:
+        return cfg
     return cfg.copy(initial_bank=nominal_bank(cfg, name), agc_gain=gain)
 
 
@@ -690,6 +824,7 @@ PLANS = {
     "accuracy_short": {"train_len": 20000, "symbols": 10000, "window": (6000, 10000)},
     "convergence": {"train_len": 20000, "symbols": 34000, "window": (24000, 34000)},
     "convergence_short": {"train_len": 20000, "symbols": 12000, "window": (0, 0)},
+    "convergence_cold": {"train_len": 80000, "symbols": 100000, "window": (90000, 100000)},
 }
 SHORT_TRAIN_MIN = 0x1000  # TRAIN_CFG.MIN of the short convergence run
 SHORT_MARGIN = 3000  # symbols the short convergence run goes on after the float model locks
@@ -698,6 +833,13 @@ SHORT_MARGIN = 3000  # symbols the short convergence run goes on after the float
 FIRST_SAMPLE = 14
 SHORT_CHANNEL = "ch04"
 CONVERGENCE_LIMIT = 150000
+
+# Cold start from a single cursor tap, for the convergence target. The far end trains for
+# BLIND, SYNC and the whole of TRAIN_CFG.MIN.
+COLD = RECOMMENDED.copy(
+    cold=1, agc_gain=0x100, dfe_hold=1, gear_train=1, train_verify=255, train_mismatch=64,
+    freeze_thr=0, agc_target=0x1800, agc_sh0=7, agc_len0=256, agc_len=2048, train_min=0xFFFF,
+    gear_len=(1, 64, 256), gear_ffe=(14, 13, 14, 15), gear_dfe=(14, 11, 12, 13))
 
 
 def seed_of(name):
@@ -746,11 +888,36 @@ def sigma_for_snr(channel, cfg, plan, target_db, low, high, steps):
 
 def print_row(r):
     print("%s sigma=%.5g snr=%.2f lock=%s errors=%s delay=%s state=%s rollback=%d drops=%d "
-          "agc=%.2f p=%.5f %.5f a=%.5f %.5f g=%.3f %.3f %.3f proj=%d rej=%d %.1fs" % (
+          "agc=%.2f p=%.5f %.5f a=%.5f %.5f g=%.3f %.3f %.3f proj=%d rej=%d seeds=%d %.1fs" % (
               r["channel"], r["sigma"], r["snr_db"], r["first_lock"], r["symbol_errors"],
               r["delay"], r["final_state"], r["rollback_requests"], r["lock_drops"],
               r["agc_gain"], *r["poles"], *r["gains"],
-              r["projections"], r["rejections"], r.get("seconds", 0.0)), flush=True)
+              r["projections"], r["rejections"], r["seed_drops"], r.get("seconds", 0.0)),
+          flush=True)
+    for k, what in r.get("events", []):
+        print("    symbol %d: %s" % (k, what))
+
+
+def write_convergence(row):
+    write_results(os.path.join(ADAPT_DIR, "convergence.txt"), [row],
+                  "Cold start on the worst channel at the noise level where this model reaches "
+                  "24 dB from a warm start, lock required within %d symbols." % CONVERGENCE_LIMIT)
+
+
+def write_cold(overrides):
+    with open(os.path.join(ADAPT_DIR, "convergence.txt")) as handle:
+        rows = [line.split() for line in handle if not line.startswith("//") and line.strip()]
+    name, sigma = rows[0][0], float(rows[0][1])
+    cfg = COLD
+    for item in overrides:
+        field, _, text = item.partition("=")
+        cfg = cfg.copy(**{field: ast.literal_eval(text)})
+    channel = {ch.name: ch for ch in load_set()}[name]
+    conv = run_one((channel, cfg, sigma, PLANS["convergence_cold"]))
+    print_row(conv)
+    write_startup(os.path.join(ADAPT_DIR, "startup_cold.txt"), cfg)
+    write_convergence(conv)
+    return 0
 
 
 def main(argv=None):
@@ -760,9 +927,25 @@ def main(argv=None):
     parser.add_argument("--sigma", type=float, default=None, help="AWGN at the ADC")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--write", action="store_true", help="rewrite the case tables")
+    parser.add_argument("--write-cold", action="store_true",
+                        help="rewrite only the cold start-up and the convergence table, at the "
+                        "noise of the present convergence table")
+    parser.add_argument("--startup", help="start-up case file to run instead of the recommended "
+                        "one (dv/tests/cases/adapt/startup.txt is what the testbench loads)")
+    parser.add_argument("--cold", action="store_true",
+                        help="start from a single FFE tap at the cursor on every channel")
+    parser.add_argument("--set", action="append", default=[], metavar="FIELD=VALUE",
+                        help="override a start-up field, for example train_mismatch=64")
+    parser.add_argument("--plan", choices=sorted(PLANS), default="accuracy",
+                        help="run plan of the listed channels")
+    parser.add_argument("--symbols", type=int, help="run length instead of the plan's")
+    parser.add_argument("--train-min", type=int, help="TRAIN_CFG.MIN instead of the start-up's")
     args = parser.parse_args(argv)
-    if args.write and (args.channels or args.sigma is not None):
+    if args.write and (args.channels or args.sigma is not None or args.plan != "accuracy"
+                       or args.symbols):
         parser.error("--write runs the whole set at the reference noise")
+    if args.write_cold:
+        return write_cold(args.set)
 
     index = read_index()
     sigma_ref = float(index["reference_sigma"])
@@ -771,14 +954,24 @@ def main(argv=None):
     if args.channels:
         channels = [by_name[name] for name in args.channels]
     sigma = args.sigma if args.sigma is not None else sigma_ref
-    cfg = RECOMMENDED
+    cfg = read_startup(args.startup) if args.startup else RECOMMENDED
+    if args.cold:
+        cfg = cfg.copy(cold=1)
+    for item in args.set:
+        name, _, text = item.partition("=")
+        cfg = cfg.copy(**{name: ast.literal_eval(text)})
+    if args.train_min is not None:
+        cfg = cfg.copy(train_min=args.train_min)
+    plan = dict(PLANS[args.plan])
+    if args.symbols:
+        plan["symbols"] = args.symbols
     start = time.time()
 
-    # Accuracy on the set
-    rows = run_set(channels, cfg, sigma, PLANS["accuracy"], args.jobs)
+    # Accuracy on the set, or the plan asked for
+    rows = run_set(channels, cfg, sigma, plan, args.jobs)
     for r in rows:
         print_row(r)
-    print("accuracy runs: %d channels in %.0f s" % (len(rows), time.time() - start))
+    print("%s runs: %d channels in %.0f s" % (args.plan, len(rows), time.time() - start))
     if not args.write:
         return 0
 
@@ -792,7 +985,7 @@ def main(argv=None):
                                      sigma_mmse * 1.3, 8)
     for s, snr in trials:
         print("bisection sigma=%.6g snr=%.2f" % (s, snr))
-    conv = run_one((worst, cfg, sigma_24, PLANS["convergence"]))
+    conv = run_one((worst, COLD, sigma_24, PLANS["convergence_cold"]))
     print_row(conv)
     plan = dict(PLANS["convergence_short"], fields={"train_min": SHORT_TRAIN_MIN})
     conv_short = run_one((worst, cfg, sigma_24, plan))
@@ -808,9 +1001,8 @@ def main(argv=None):
                   "Converged SNR of the set at sigma %.6g." % sigma)
     write_results(os.path.join(ADAPT_DIR, "accuracy_short.txt"), [short],
                   "Short run for CI at sigma %.6g." % sigma)
-    write_results(os.path.join(ADAPT_DIR, "convergence.txt"), [conv],
-                  "Worst channel at the noise level where this model reaches 24 dB, "
-                  "lock required within %d symbols." % CONVERGENCE_LIMIT)
+    write_startup(os.path.join(ADAPT_DIR, "startup_cold.txt"), COLD)
+    write_convergence(conv)
     write_results(os.path.join(ADAPT_DIR, "convergence_short.txt"), [conv_short],
                   "Short convergence run for CI with TRAIN_CFG.MIN = %d, stopped %d symbols "
                   "after this model locks." % (SHORT_TRAIN_MIN, SHORT_MARGIN))

@@ -347,12 +347,16 @@
 #define PK_TRAIN_CFG_MIN_MASK 0x0000FFFFu
 #define PK_TRAIN_CFG_VERIFY_SHIFT 16u
 #define PK_TRAIN_CFG_VERIFY_MASK 0x00FF0000u
+#define PK_TRAIN_CFG_MISMATCH_SHIFT 24u
+#define PK_TRAIN_CFG_MISMATCH_MASK 0xFF000000u
 #define PK_TRAIN_CFG_RESET 0x00400400u
-#define PK_TRAIN_CFG_MASK 0x00FFFFFFu
+#define PK_TRAIN_CFG_MASK 0xFFFFFFFFu
 #define PK_TRAIN_MIN_LSB 0u
 #define PK_TRAIN_MIN_W 16u
 #define PK_TRAIN_VERIFY_LSB 16u
 #define PK_TRAIN_VERIFY_W 8u
+#define PK_TRAIN_MISMATCH_LSB 24u
+#define PK_TRAIN_MISMATCH_W 8u
 
 /* BUDGETS, ticks of 32 cycles, zero disables */
 #define PK_BUDGET_MASK 0x00FFFFFFu
@@ -369,6 +373,8 @@
 #define PK_ADAPT_POLE 3u
 #define PK_ADAPT_BLIND 4u
 #define PK_ADAPT_TRACK 5u
+#define PK_ADAPT_DFE_HOLD 6u
+#define PK_ADAPT_GEAR_TRAIN 7u
 #define PK_ADAPT_GAIN_START_LSB 8u
 #define PK_ADAPT_POLE_START_LSB 16u
 #define PK_ADAPT_START_W 8u
@@ -378,9 +384,11 @@
 #define PK_ADAPT_CFG_POLE_MASK 0x00000008u
 #define PK_ADAPT_CFG_BLIND_MASK 0x00000010u
 #define PK_ADAPT_CFG_TRACK_MASK 0x00000020u
+#define PK_ADAPT_CFG_DFE_HOLD_MASK 0x00000040u
+#define PK_ADAPT_CFG_GEAR_TRAIN_MASK 0x00000080u
 #define PK_ADAPT_CFG_GAIN_START_MASK 0x0000FF00u
 #define PK_ADAPT_CFG_POLE_START_MASK 0x00FF0000u
-#define PK_ADAPT_CFG_MASK 0x00FFFF3Fu
+#define PK_ADAPT_CFG_MASK 0x00FFFFFFu
 
 /* ADAPTATION GEARS AND FREEZE */
 #define PK_GEARS 4u
@@ -404,7 +412,7 @@
 #define PK_FREEZE_HOLD_LSB 16u
 #define PK_FREEZE_HOLD_W 12u
 
-/* EC_CFG, step shifts SH0 to SH2, gear lengths in units of 1024 updated samples */
+/* EC_CFG, step shifts SH0 to SH2 (step 2^-(SH + 8)), gear lengths in units of 1024 updated samples */
 #define PK_EC_CFG_ADAPT_EN 0u
 #define PK_EC_CFG_ADAPT_EN_MASK 0x00000001u
 #define PK_EC_CFG_FREEZE 1u
@@ -424,33 +432,10 @@
 #define PK_EC_GEAR_UNIT 1024u
 #define PK_EC_CFG_MASK 0xFFFFFFF3u
 
-/* EC_COEF, S16F15, reads sign-extended, one pending write at a time */
+/* EC_COEF, S24F23, reads sign-extended, one pending write at a time */
 #define PK_EC_WORDS 192u
-#define PK_EC_COEF_MASK 0x0000FFFFu
-
-/* EC_CFG, step shifts SH0 to SH2, gear lengths in units of 1024 updated samples */
-#define PK_EC_CFG_ADAPT_EN 0u
-#define PK_EC_CFG_ADAPT_EN_MASK 0x00000001u
-#define PK_EC_CFG_FREEZE 1u
-#define PK_EC_CFG_FREEZE_MASK 0x00000002u
-#define PK_EC_CFG_SH0_LSB 4u
-#define PK_EC_CFG_SH0_MASK 0x000000F0u
-#define PK_EC_CFG_SH1_LSB 8u
-#define PK_EC_CFG_SH1_MASK 0x00000F00u
-#define PK_EC_CFG_SH2_LSB 12u
-#define PK_EC_CFG_SH2_MASK 0x0000F000u
-#define PK_EC_CFG_SH_W 4u
-#define PK_EC_CFG_LEN0_LSB 16u
-#define PK_EC_CFG_LEN0_MASK 0x00FF0000u
-#define PK_EC_CFG_LEN1_LSB 24u
-#define PK_EC_CFG_LEN1_MASK 0xFF000000u
-#define PK_EC_CFG_LEN_W 8u
-#define PK_EC_GEAR_UNIT 1024u
-#define PK_EC_CFG_MASK 0xFFFFFFF3u
-
-/* EC_COEF, S16F15, reads sign-extended, one pending write at a time */
-#define PK_EC_WORDS 192u
-#define PK_EC_COEF_MASK 0x0000FFFFu
+#define PK_EC_COEF_W 24u
+#define PK_EC_COEF_MASK 0x00FFFFFFu
 
 /* MEASUREMENTS */
 #define PK_MSE_MASK 0x00FFFFFFu
