@@ -25,10 +25,11 @@ Testbench
        SNR, lock, bank rules with the exact region test, and the register map
    * - echo canceller model
      - dv/model/pk_ref_ec.svh
-     - transmit strobe supervisor and watchdog, estimate and residual, the
-       sign-error update tap group by tap group with its gears, saturation
-       counts, window reads and writes landing at transmit boundaries, restart
-       cutting an update short
+     - transmit strobe supervisor and watchdog, estimate from the upper 16
+       bits of the S24F23 coefficients and residual, the sign-error update
+       tap group by tap group with its gears, saturation counts, window reads
+       and writes landing at transmit boundaries, restart cutting an update
+       short
    * - timing recovery model
      - dv/model/pk_ref_tr.svh
      - NCO with slips and the slip spacing rule, both interpolator forms under
@@ -88,9 +89,25 @@ with the model standing in for the design (``PK_MODEL_ONLY``), so tests and
 model can be run before the RTL of a unit exists. That run checks the tests'
 own conditions (lock, slips, misadjustment, drift), never the design.
 
-The echo and timing tests take their link settings (canceller gears, echo
-level, loop shifts, noise) from ``dv/tests/cases/link.txt``, and a plusarg of
-the same name in capitals (``+TR_KP=10``) overrides a setting for one run.
+The echo and timing tests take their link settings (canceller gears,
+training lengths, echo level, loop shifts, equalizer adaptation, noise) from
+``dv/tests/cases/link.txt``, and a plusarg of the same name in capitals
+(``+TR_KP=10``) overrides a setting for one run.
+
+A sign-error canceller under double talk moves every tap by about one step
+per update in a direction that the far-end signal mostly decides, so its
+residual echo falls with the step and its convergence slows with it. On the
+test channels the hardware gears take tens of thousands of symbols from zero
+to the residual that the hand-over needs. Only ec_converge starts the
+canceller from zero. The other echo tests and the timing tests in echo
+builds load the channel's echo path into the window during restart, as
+software that keeps its echo estimate across a restart would, and adapt in
+the tracking gear.
+
+A fixed FFE bank equalizes only near the interpolator fraction it was
+computed for, and a frequency offset sweeps that fraction. The timing tests
+therefore start from the channel's fixed bank with FFE and DFE adaptation in
+TRAIN and tracking in DATA (``tr_adapt_cfg``), the cursor tap staying fixed.
 
 The same testbench also builds without the design (``make test_model``, or
 ``make test_model_one TEST=name``). The model then drives the ports just after
@@ -141,10 +158,11 @@ Unit tests
        of the specification, convergence on an echo through a short FIR with
        far-end double talk, window writes and reads at every offset from a
        transmit boundary and landing with the update of their own tap, freeze,
-       gear changes, missing samples and symbols, saturation of residuals and
-       of single rows, restart and rst_n in traffic with an access in the
-       first cycle after each; then, in an EC_ENABLE = 1 top, the window and
-       EC_CFG through the APB slave (bounds, sign extension, PSLVERR while a
+       gear changes over every step shift, missing samples and symbols,
+       saturation of residuals and of single rows from taps at full scale,
+       restart and rst_n in traffic with an access in the first cycle after
+       each; then, in an EC_ENABLE = 1 top, the window and EC_CFG through the
+       APB slave (bounds, 24-bit words read sign-extended, PSLVERR while a
        write is pending, CNT_SAT_EC)
    * - test_mon
      - pk_mon
@@ -213,17 +231,19 @@ tests (``+LEN=20``), outside the per-landing run.
    * - bank_rmax
      - rmax changes that project the active bank
    * - ec_converge
-     - the canceller from zero coefficients with the far end always talking
-       and the echo 9 dB above it, then the start-up to lock with fixed
-       equalizer banks, misadjustment against the channel's echo path, freeze,
-       resumed gears and a cleared enable
+     - the canceller from zero coefficients with the echo 9 dB above the far
+       end, through the hardware gears to lock with fixed equalizer banks
+       (the short run with a silent far end for a lead-in, the long run
+       under double talk throughout), misadjustment against the channel's
+       echo path in the tracking gear, freeze, resumed gears and a cleared
+       enable
    * - ec_window
      - window writes and reads at every offset from a transmit strobe while
-       the canceller adapts, writes meeting a pending write, the window edges,
-       writes during restart
+       the canceller tracks, writes meeting a pending write, the window edges,
+       full-scale writes and reads during restart
    * - ec_tx_faults
      - off-grid, missing and stopped transmit strobes while the canceller
-       adapts, the watchdog dropping lock, strobes back on and off the grid
+       tracks, the watchdog dropping lock, strobes back on and off the grid
    * - ec_reset
      - rst_n alone and restart alone in mid-traffic, with a window access and
        a transmit strobe in the first cycle after each
@@ -234,8 +254,9 @@ tests (``+LEN=20``), outside the per-landing run.
      - slips at full ppm after lock, bit-exact, with lock held and the latency
        checked on every decision
    * - tr_cursor_slips
-     - slips of both kinds between the cursor and the newest tap at 200 ppm
-       with a late cursor, the one-sided form, and a zero advance at cursor 0
+     - slips of both kinds between the cursor and the newest tap with a late
+       cursor, at -200 ppm and, after a restart, at +200 ppm, the one-sided
+       form, and a zero advance at cursor 0
    * - tr_drift
      - a run at 200 ppm with FFE tracking, the FFE read by capture, cursor tap
        fixed and tap centroid bounded

@@ -115,12 +115,16 @@ endtask
 // Warm start of the canceller, written in restart. Software that restarts a link keeps or
 // restores its echo estimate, like the equalizer banks of the fixed-coefficient case, so the
 // tests that are not about convergence from zero start from the channel's echo path, rounded to
-// the coefficient format, and adapt in the tracking gear.
-task automatic ec_warm_start();
-  longint adc_t = even_strobe_after(cyc);
+// the coefficient format, and adapt in the tracking gear. The channel model takes a transmit
+// strobe at the edge that ends its cycle, one cycle after the port shows it, hence the shift.
+// The phase of a tap follows the number of its sample, so the estimate is laid out for the
+// strobe that will be sample 0 (first_strobe, or any strobe 32 cycles from it), by default
+// the even source sample that release_restart picks.
+task automatic ec_warm_start(input longint first_strobe = -1);
+  longint adc_t = (first_strobe >= 0) ? first_strobe : even_strobe_after(cyc);
   for (int p = 0; p < 2; p++)
     for (int j = 0; j < 96; j++) begin
-      real h = ec_echo_truth(adc_t, tx_seen_at, p, j, 0) * EcCoefUnit;
+      real h = ec_echo_truth(adc_t, tx_seen_at, p, j, -1) * EcCoefUnit;
       wr(12'(R_EC_COEF + 4 * (96 * p + j)), 32'(sat(longint'($floor(h + 0.5)), 24)));
     end
   ec_setup_track();
@@ -142,7 +146,9 @@ endtask
 
 // Canceller convergence from reset, then the start-up to lock. In the short run the far end can
 // stay silent for a lead-in, as in a half-duplex start-up, so the canceller gets close on the
-// echo alone. The long run converges under double talk from the first symbol.
+// echo alone, and software moves to the tracking gear before the far end starts. The long run
+// converges under double talk from the first symbol, and software makes the last gear one
+// step finer every ec_step_every decisions until lock, down to the tracking gear.
 task automatic test_ec_converge();
   bit [31:0] d;
   real mis;
@@ -152,6 +158,9 @@ task automatic test_ec_converge();
   bit [7:0] seen_all;
   int quiet = (len_scale == 1) ? int'(setting("ec_quiet", 0)) : 0;
   int train = int'(setting("ec_train_long", 4000)) * len_scale;
+  int step_every = int'(setting("ec_step_every", 20000));
+  int sh2 = int'(setting("ec_sh2", 10));
+  longint stepped_at;
   longint stop_at;
   ec_check_build();
   src_init(27, 0.002);
@@ -169,18 +178,28 @@ task automatic test_ec_converge();
     if (ok) fail("lock with the far end silent");
     $display("[tb] decision %0d: canceller misadjustment %.1f dB with the far end silent",
              model.n_dec, ec_misadjustment_db());
+    ec_setup_track();
     u_src.set_train_len(train);
     u_src.set_far_scale(1.0);
   end
 
   // progress to lock
   ok = 0;
+  stepped_at = model.n_dec;
   stop_at = model.n_dec + longint'(setting("ec_lock_long", 4000)) * len_scale;
   while (!ok && model.n_dec < stop_at) begin
     wait_lock(1000, ok, seen);
     seen_all |= seen;
     $display("[tb] decision %0d: canceller misadjustment %.1f dB, state %0d", model.n_dec,
              ec_misadjustment_db(), model.seq_state);
+    if (!ok && quiet == 0 && model.n_dec - stepped_at >= step_every && sh2 < ec_track_shift())
+    begin
+      sh2++;
+      stepped_at = model.n_dec;
+      qwr(R_EC_CFG, ec_cfg_word(1, 0, int'(setting("ec_sh0", 2)), int'(setting("ec_sh1", 4)),
+                                sh2, int'(setting("ec_len0", 1)), int'(setting("ec_len1", 3))));
+      $display("[tb] decision %0d: last canceller gear now SH %0d", model.n_dec, sh2);
+    end
   end
   if (!ok) fail($sformatf("no lock by decision %0d, states seen %b", model.n_dec, seen_all));
   else
@@ -363,9 +382,14 @@ task automatic test_ec_reset();
     u_src.set_train_len(ec_train_len());
     if (r == 0) begin
       longint t = tx_strobe_after(cyc + 12);
+      longint s = u_src.next_strobe_cycle() + cyc + 1 - u_src.cycle_count();
+      while (s < t) s += 16;
+      ec_warm_start(s);
+      t = tx_strobe_after(cyc + 12);
       u_apb.align_access(t - 1);
       wr(R_CTRL, CTRL_RUN);
     end else begin
+      ec_warm_start();
       release_restart(CTRL_RUN, 1);
     end
     rd(12'(R_EC_COEF + 4 * 100), d);

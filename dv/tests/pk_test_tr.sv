@@ -24,7 +24,15 @@ task automatic tr_check_build();
   if (TR == 0) $fatal(1, "test %s needs a build with TR_ENABLE = 1", test_name);
 endtask
 
-// Far end at phase and ppm, fixed banks, the loop on from restart
+// FFE and DFE adaptation of the timing tests, ADAPT_CFG as a number (0 keeps the banks fixed).
+// A link that starts at an unknown sampling phase needs its equalizer to follow the loop,
+// because a fixed bank equalizes only near the phase it was computed for.
+function automatic int tr_adapt_cfg();
+  return int'(setting("tr_adapt_cfg", 35));
+endfunction
+
+// Far end at phase and ppm, the loop on from restart, the equalizer from the channel's fixed
+// bank and adapting as tr_adapt_cfg says
 task automatic tr_link(input int channel, input real sigma, input real phase, input real ppm,
                        input int cursor, input int mu0 = 0);
   tr_check_build();
@@ -42,10 +50,23 @@ task automatic tr_link(input int channel, input real sigma, input real phase, in
   if (EC != 0) u_src.set_echo_level(6.0);
   u_tx.start(9, seed);
   reset_dut();
+  tr_restart_link(cursor, mu0, 1);
+endtask
+
+// Programs the link in restart and releases it: bank of the cursor, loop, gears and adaptation
+task automatic tr_restart_link(input int cursor, input int mu0, input bit echo_warm);
+  int adapt = tr_adapt_cfg();
   configure_link(cursor, tr_mse_shift);
   wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, tr_en, mu0));
-  if (EC != 0) ec_setup_acquire();
-  start_link(2000);
+  if (EC != 0 && echo_warm) ec_warm_start();
+  if (adapt != 0) begin
+    wr(R_ADAPT_CFG, 32'(adapt));
+    wr(R_GEAR_FFE, (32'd14 << 15) | (32'd14 << 10) | (32'd13 << 5) | 32'd12);
+    wr(R_GEAR_DFE, (32'd14 << 15) | (32'd14 << 10) | (32'd13 << 5) | 32'd12);
+    wr(R_GEAR_LEN, (32'd4 << 20) | (32'd4 << 10) | 32'd4);
+  end
+  start_link(int'(setting("tr_train", 2000)),
+             (adapt != 0) ? (CTRL_RUN | (32'd1 << CTRL_ADAPT_EN)) : CTRL_RUN);
 endtask
 
 // Integrator against the ppm offset of the far end
@@ -124,8 +145,8 @@ task automatic test_tr_slip();
 endtask
 
 // Slips between the cursor and the newest tap with a late cursor: advance 2 at -200 ppm takes
-// the one-sided form, advance 0 at +200 ppm makes data early. The far end swaps its clock offset
-// without a jump in between.
+// the one-sided form, advance 0 at +200 ppm makes data early. The link restarts for the second
+// offset, because a far-end clock never steps by 400 ppm.
 task automatic test_tr_cursor_slips();
   bit [31:0] d;
   int cursor = 24;
@@ -138,21 +159,18 @@ task automatic test_tr_cursor_slips();
   tr_watch_lock = 0;
   tr_check_integrator(-200.0, 40.0);
 
-  // the loop pulls through 400 ppm, then slips the other way
+  // a new link with the far end at +200 ppm slips the other way
   u_src.set_ppm(200.0);
-  wait_decisions(3000);
-  read_status(d);
-  tr_watch_lock = d[ST_LOCK];
+  tr_restart_link(cursor, 0, 0);
+  expect_lock(6000, 0);
+  wait_decisions(100);
+  tr_watch_lock = 1;
   tr_wait_slips(len_scale, 0, 8000 * len_scale);
   tr_watch_lock = 0;
   tr_check_integrator(200.0, 40.0);
 
   // cursor 0, where a zero advance between tap 1 and tap 0 makes tap 1 one-sided
-  wr(R_CTRL, CTRL_HOLD);
-  configure_link(0, tr_mse_shift);
-  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, 1, 0));
-  u_src.set_train_len(2000);
-  release_restart(CTRL_RUN);
+  tr_restart_link(0, 0, 0);
   expect_lock(6000, 0);
   tr_wait_slips(1, 0, 8000 * len_scale);
   read_monitors();
@@ -198,14 +216,7 @@ task automatic test_tr_drift();
   longint c1;
   int cursor = 8;
   tr_link(27, 0.002, 0.2, 200.0, cursor);
-  wr(R_CTRL, CTRL_HOLD);
-  wr(R_ADAPT_CFG, 32'h23);  // FFE, DFE, TRACK
-  wr(R_GEAR_FFE, (32'd14 << 15) | (32'd14 << 10) | (32'd13 << 5) | 32'd12);
-  wr(R_GEAR_DFE, (32'd14 << 15) | (32'd14 << 10) | (32'd13 << 5) | 32'd12);
-  wr(R_GEAR_LEN, (32'd4 << 20) | (32'd4 << 10) | 32'd4);
-  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, 1, 0));
-  u_src.set_train_len(2000);
-  release_restart(CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
+  if (tr_adapt_cfg() == 0) fail("tr_drift needs FFE tracking (tr_adapt_cfg)");
   expect_lock(6000, 0);
   wait_decisions(500);
   tr_capture_ffe(first);
