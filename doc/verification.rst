@@ -21,8 +21,9 @@ Testbench
    * - reference model
      - dv/model/pk_ref_pkg.sv, dv/model/pk_ref_adapt.svh
      - per-symbol bit-exact model of the shipped builds: strobe supervisor,
-       line conditioner, matched delay, FFE, DFE and slicer, sequencer, MSE and
-       SNR, lock, bank rules with the exact region test, and the register map
+       line conditioner, matched delay, FFE, DFE and slicer, tail sections,
+       adaptation engine with proposals, sequencer, MSE and SNR, lock, bank
+       rules with the exact region test, and the register map
    * - echo canceller model
      - dv/model/pk_ref_ec.svh
      - transmit strobe supervisor and watchdog, estimate from the upper 16
@@ -36,10 +37,6 @@ Testbench
        the one-sided rule, Mueller-Muller detector and PI loop with the
        decision delay of the step, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
        cursor basepoint of every symbol for the latency checker
-
-       line conditioner, matched delay, FFE, DFE and slicer, tail sections,
-       adaptation engine with proposals, sequencer, MSE and SNR, lock, bank
-       rules with the exact region test, and the register map
    * - top testbench
      - dv/tb/pk_tb_top.sv, dv/tb/pk_tb_lib.svh
      - clock, reset, scoreboard of every decision, latency checker, cycle
@@ -197,7 +194,11 @@ Top-level tests
 ---------------
 
 Every top-level test compares each decision, soft value and error with the
-model and checks its latency. The list in ``dv/mk/top.mk`` names the build of
+model and checks its latency. Register reads that the specification lets
+follow their events within 8 cycles are compared with the model's values over
+those cycles. A counter may also read any value inside one step of the model,
+because a sample saturation and a symbol saturation of one class in the same
+cycle both count and may reach the register in different cycles. The list in ``dv/mk/top.mk`` names the build of
 each run. ``make test_top_long`` runs the long versions of the echo and timing
 tests (``+LEN=20``), outside the per-landing run.
 

@@ -144,6 +144,13 @@ task automatic ec_link(input int channel, input real sigma, input int train_len,
   start_link(train_len);
 endtask
 
+// Lock within the budget of the short links, with the canceller's misadjustment shown
+task automatic ec_expect_lock(input string step);
+  expect_lock(ec_lock_budget());
+  $display("[tb] decision %0d: %s, canceller misadjustment %.1f dB, lock %0d", model.n_dec, step,
+           ec_misadjustment_db(), model.lock);
+endtask
+
 // Canceller convergence from reset, then the start-up to lock. In the short run the far end can
 // stay silent for a lead-in, as in a half-duplex start-up, so the canceller gets close on the
 // echo alone, and software moves to the tracking gear before the far end starts. The long run
@@ -299,7 +306,7 @@ task automatic test_ec_tx_faults();
   bit [31:0] d;
   int offsets[5] = '{5, 16, 27, 1, 31};
   ec_link(4, 0.002, ec_train_len());
-  expect_lock(ec_lock_budget());
+  ec_expect_lock("first lock");
   ec_setup_track();
   wait_decisions(50);
 
@@ -340,7 +347,15 @@ task automatic test_ec_tx_faults();
   ec_warm_start();
   u_src.set_train_len(ec_train_len());
   release_restart(CTRL_RUN);
-  expect_lock(ec_lock_budget());
+  ec_expect_lock("lock on the new transmit phase");
+
+  // the canceller tracks on the new grid with lock held
+  wait_decisions(200 * len_scale);
+  read_status(d);
+  if (!d[ST_LOCK]) fail("lock lost after the restart on the new transmit phase");
+  if (ec_misadjustment_db() > ec_misadjustment_limit())
+    fail($sformatf("canceller misadjustment %.1f dB on the new transmit phase",
+                   ec_misadjustment_db()));
   read_monitors();
   ec_read_all();
   min_decisions = 800;
@@ -351,7 +366,7 @@ endtask
 task automatic test_ec_reset();
   bit [31:0] d;
   ec_link(4, 0.002, ec_train_len());
-  expect_lock(ec_lock_budget());
+  ec_expect_lock("first lock");
   wait_decisions(40);
 
   // rst_n alone, its release timed so that a transmit strobe falls in the first cycle after it
@@ -370,7 +385,7 @@ task automatic test_ec_reset();
   configure_link(8);
   ec_warm_start();
   start_link(ec_train_len());
-  expect_lock(ec_lock_budget());
+  ec_expect_lock("lock after rst_n");
   wait_decisions(30);
 
   // restart alone, released with a transmit strobe in its first cycle, then with an ADC strobe
@@ -381,20 +396,29 @@ task automatic test_ec_reset();
     rd(12'(R_EC_COEF + 4 * 100), d);
     u_src.set_train_len(ec_train_len());
     if (r == 0) begin
+      // The first sample after this release may be an odd one of the far end, and the fixed
+      // bank only fits even ones, so the bank and cursor move by one interpolant for it.
       longint t = tx_strobe_after(cyc + 12);
       longint s = u_src.next_strobe_cycle() + cyc + 1 - u_src.cycle_count();
-      while (s < t) s += 16;
+      longint index = u_src.sample_count();
+      while (s < t) begin
+        s += 16;
+        index++;
+      end
+      configure_link((index % 2 == 0) ? 8 : 9);
       ec_warm_start(s);
       t = tx_strobe_after(cyc + 12);
       u_apb.align_access(t - 1);
       wr(R_CTRL, CTRL_RUN);
     end else begin
+      configure_link(8);
       ec_warm_start();
       release_restart(CTRL_RUN, 1);
     end
     rd(12'(R_EC_COEF + 4 * 100), d);
     rd(R_STATUS, d);
-    expect_lock(ec_lock_budget());
+    ec_expect_lock((r == 0) ? "lock after a restart ended at a transmit strobe" :
+                              "lock after a restart ended at an ADC strobe");
     wait_decisions(30);
   end
   read_monitors();

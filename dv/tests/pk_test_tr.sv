@@ -16,6 +16,28 @@ always @(negedge clk) begin
   end
 end
 
+// Loop trace every tr_trace decisions: MSE, integrator and the sampling phase of the newest
+// interpolant on the far-end clock, in samples from the instants the fixed banks were made for
+int tr_trace_every = 0;
+longint tr_traced_at = 0;
+
+function automatic real tr_phase_error();
+  longint offset = u_src.sample_count() - model.samp_num;
+  real at = real'(model.tr_b_next + offset) + real'(model.tr_mu_next) / 4294967296.0;
+  real far = u_src.origin_point / 16.0 +
+      (at - real'(u_src.origin_index) + u_src.timing_phase) * (1.0 + u_src.timing_ppm * 1e-6);
+  return far - $floor(far + 0.5);
+endfunction
+
+always @(negedge clk) begin
+  if (tr_trace_every > 0 && model.n_dec >= tr_traced_at + tr_trace_every) begin
+    tr_traced_at = model.n_dec;
+    $display("[tb] decision %0d: state %0d, lock %0d, MSE %.3f, integrator %.1f ppm, phase %.3f, slips %0d",
+             model.n_dec, model.seq_state, model.lock, real'(model.mse) / 65536.0,
+             -real'(model.tr_integ) / TrPpmUnits, tr_phase_error(), model.tr_slips);
+  end
+end
+
 function automatic bit [31:0] tr_cfg_word(input int kp, input int ki, input bit en, input int mu0);
   return (32'(mu0 & 255) << 24) | (32'(en) << 16) | (32'(ki & 31) << 8) | 32'(kp & 31);
 endfunction
@@ -45,6 +67,7 @@ task automatic tr_link(input int channel, input real sigma, input real phase, in
   mu0 = int'(setting("tr_mu0", mu0));
   sigma = setting("tr_sigma", sigma);
   channel = int'(setting("tr_channel", channel));
+  tr_trace_every = int'(setting("tr_trace", 250));
   src_init(channel, sigma);
   u_src.set_timing(phase, ppm);
   if (EC != 0) u_src.set_echo_level(6.0);
@@ -53,20 +76,56 @@ task automatic tr_link(input int channel, input real sigma, input real phase, in
   tr_restart_link(cursor, mu0, 1);
 endtask
 
-// Programs the link in restart and releases it: bank of the cursor, loop, gears and adaptation
+// Programs the link in restart and releases it: bank of the cursor, loop, gears and adaptation.
+// Software turns the loop on once the sequencer reaches tr_en_state and sets CTRL.ADAPT_EN
+// once it reaches tr_adapt_state (AGC or below means from restart).
 task automatic tr_restart_link(input int cursor, input int mu0, input bit echo_warm);
   int adapt = tr_adapt_cfg();
+  int en_state = int'(setting("tr_en_state", 3));
+  int adapt_state = int'(setting("tr_adapt_state", 5));
+  int sh_train = int'(setting("tr_gear_train", 12));
+  int sh_track = int'(setting("tr_gear_track", 14));
+  bit [31:0] gears = (32'(sh_track) << 15) | (32'(sh_track) << 10) | (32'(sh_train + 1) << 5) |
+      32'(sh_train);
+  bit [31:0] run = CTRL_RUN;
+  bit [31:0] st;
+  bit loop_on;
+  bit adapt_on;
+  longint stop_at;
   configure_link(cursor, tr_mse_shift);
-  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, tr_en, mu0));
+  if (setting("tr_train_min", 64) != 64)
+    wr(R_TRAIN_CFG, (32'd16 << 16) | 32'(setting("tr_train_min", 64)));
+  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, (en_state <= SEQ_AGC) ? tr_en : 0, mu0));
   if (EC != 0 && echo_warm) ec_warm_start();
   if (adapt != 0) begin
     wr(R_ADAPT_CFG, 32'(adapt));
-    wr(R_GEAR_FFE, (32'd14 << 15) | (32'd14 << 10) | (32'd13 << 5) | 32'd12);
-    wr(R_GEAR_DFE, (32'd14 << 15) | (32'd14 << 10) | (32'd13 << 5) | 32'd12);
+    wr(R_GEAR_FFE, gears);
+    wr(R_GEAR_DFE, gears);
     wr(R_GEAR_LEN, (32'd4 << 20) | (32'd4 << 10) | 32'd4);
+    if (adapt_state <= SEQ_AGC) run |= 32'd1 << CTRL_ADAPT_EN;
   end
-  start_link(int'(setting("tr_train", 2000)),
-             (adapt != 0) ? (CTRL_RUN | (32'd1 << CTRL_ADAPT_EN)) : CTRL_RUN);
+  start_link(int'(setting("tr_train", 2000)), run);
+
+  // loop and adaptation on as the sequencer passes their states
+  loop_on = en_state <= SEQ_AGC;
+  adapt_on = adapt == 0 || adapt_state <= SEQ_AGC;
+  stop_at = model.n_dec + 6000;
+  while (!(loop_on && adapt_on) && model.n_dec < stop_at) begin
+    read_status(st);
+    if (!loop_on && int'(st[ST_SEQ+:3]) >= en_state && int'(st[ST_SEQ+:3]) <= SEQ_DATA) begin
+      qwr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, tr_en, mu0));
+      loop_on = 1;
+      $display("[tb] decision %0d: loop on in state %0d", model.n_dec, st[ST_SEQ+:3]);
+    end
+    if (!adapt_on && int'(st[ST_SEQ+:3]) >= adapt_state && int'(st[ST_SEQ+:3]) <= SEQ_DATA)
+    begin
+      run |= 32'd1 << CTRL_ADAPT_EN;
+      qwr(R_CTRL, run);
+      adapt_on = 1;
+      $display("[tb] decision %0d: adaptation on in state %0d", model.n_dec, st[ST_SEQ+:3]);
+    end
+    wait_decisions(1);
+  end
 endtask
 
 // Integrator against the ppm offset of the far end
