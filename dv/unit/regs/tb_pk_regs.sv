@@ -150,8 +150,8 @@ module tb_pk_regs;
   wire regs_ec_rd;
   wire regs_ec_wr;
   wire [7:0] regs_ec_idx;
-  wire [15:0] regs_ec_wdata;
-  logic [15:0] ec_rdata;
+  wire [23:0] regs_ec_wdata;
+  logic [23:0] ec_rdata;
   logic [31:0] tr_status;
   logic mon_capture_take;
   logic [BANK_W-1:0] mon_bank_a;
@@ -294,8 +294,8 @@ module tb_pk_regs;
   logic m_alarm;
   logic [15:0] m_cnt[NCNT];
   logic [23:0] m_shadow[WORDS];
-  logic [15:0] m_ec[EC_WORDS];
-  logic [15:0] ec_mem[EC_WORDS];  // stand-in echo canceller
+  logic [23:0] m_ec[EC_WORDS];
+  logic [23:0] ec_mem[EC_WORDS];  // stand-in echo canceller
 
   // Expected values of the current cycle
   logic e_err;
@@ -525,7 +525,7 @@ module tb_pk_regs;
       K_W1C: return (w == widx(A_EVENT)) ? {26'd0, m_event} : {24'd0, m_cause};
       K_CNT: return {16'd0, m_cnt[w-widx(A_CNT)]};
       K_SHADOW: return {{8{m_shadow[w-widx(A_SHADOW)][23]}}, m_shadow[w-widx(A_SHADOW)]};
-      K_EC: return {{16{m_ec[w-widx(A_EC)][15]}}, m_ec[w-widx(A_EC)]};
+      K_EC: return {{8{m_ec[w-widx(A_EC)][23]}}, m_ec[w-widx(A_EC)]};
       K_RO: begin
         case (aligned)
           A_BUILD: return build_word();
@@ -630,7 +630,7 @@ module tb_pk_regs;
     if (wr_ok && (m_kind[w] == K_SHADOW) && word_kept(w - widx(A_SHADOW))) begin
       m_shadow[w-widx(A_SHADOW)] = pwdata[23:0];
     end
-    if (wr_ok && (m_kind[w] == K_EC)) m_ec[w-widx(A_EC)] = pwdata[15:0];
+    if (wr_ok && (m_kind[w] == K_EC)) m_ec[w-widx(A_EC)] = pwdata[23:0];
     if (mon_capture_take) begin
       for (int i = 0; i < WORDS; i++) begin
         m_shadow[i] = word_kept(i) ? mon_bank_a[i*WORD_W+:WORD_W] : '0;
@@ -685,7 +685,7 @@ module tb_pk_regs;
     cmp("regs_ec_rd", regs_ec_rd, e_ec_rd);
     cmp("regs_ec_wr", regs_ec_wr, e_ec_wr);
     if (e_ec_rd || e_ec_wr) cmp("regs_ec_idx", regs_ec_idx, paddr[9:2]);
-    if (e_ec_wr) cmp("regs_ec_wdata", regs_ec_wdata, pwdata[15:0]);
+    if (e_ec_wr) cmp("regs_ec_wdata", regs_ec_wdata, pwdata[23:0]);
     cmp("regs_ctrl", regs_ctrl, m_val[widx(A_CTRL)]);
     cmp("regs_cursor", regs_cursor, m_val[widx(A_CURSOR)][4:0]);
     cmp("regs_ffe_mask", regs_ffe_mask, m_val[widx(A_FFE_MASK)]);
@@ -828,7 +828,7 @@ module tb_pk_regs;
       ec_rdata <= '0;
     end else begin
       if (regs_ec_wr && (regs_ec_idx < EC_WORDS)) ec_mem[regs_ec_idx] <= regs_ec_wdata;
-      ec_rdata <= (regs_ec_rd && (regs_ec_idx < EC_WORDS)) ? ec_mem[regs_ec_idx] : 16'hDEAD;
+      ec_rdata <= (regs_ec_rd && (regs_ec_idx < EC_WORDS)) ? ec_mem[regs_ec_idx] : 24'hDEAD;
     end
   end
 
@@ -970,11 +970,11 @@ module tb_pk_regs;
       wr(A_EC + 12'h004, 32'hFFFF_FFFF, 1'b1);
       rd(A_CTRL, old_value);
     end else begin
-      // Both ends of the window, the low half-word kept and read sign-extended
-      wr(A_EC, 32'hFFFF_8001, 1'b0);
-      wr(A_EC + 12'h2FC, 32'h0000_7FFE, 1'b0);
-      rd(A_EC, 32'hFFFF_8001);
-      rd(A_EC + 12'h2FC, 32'h0000_7FFE);
+      // Both ends of the window, the low 24 bits kept and read sign-extended
+      wr(A_EC, 32'h5A80_0001, 1'b0);
+      wr(A_EC + 12'h2FC, 32'hA57F_FFFE, 1'b0);
+      rd(A_EC, 32'hFF80_0001);
+      rd(A_EC + 12'h2FC, 32'h007F_FFFE);
       rd(A_EC + 12'h300, 32'd0, 1'b1);
       wr(A_EC + 12'h004, 32'h0000_1234, 1'b1, 4'h3);
       rd(A_EC + 12'h004, 32'd0);
