@@ -629,12 +629,14 @@ With it, the canceller holds 192 coefficients h[p][j], S24F23, 96 taps j for
 each T/2 phase p. The estimate uses the upper 16 bits of each coefficient, and
 the lower 8 bits let the small steps of the last gear average out. Without
 them every update would move each tap by at least 2^-15, which leaves a
-residual echo noise that stops training on long lines. ADC samples are numbered m = 0, 1, ... from the first sample
-after reset or restart, and transmit symbols i = 0, 1, ... in the same way,
-both counting the missing ones that the strobe supervisor inserts. Sample m
-has phase p = m mod 2. We write a_m for the cycle of the ADC strobe of sample m
-and b_i for the cycle of the transmit strobe of symbol i (for an inserted
-sample or symbol, its grid point). t(i) is the level of symbol i, with
+residual echo noise that stops training on long lines.
+
+ADC samples are numbered m = 0, 1, ... from the first sample after reset or
+restart, and transmit symbols i = 0, 1, ... in the same way, both counting the
+missing ones that the strobe supervisor inserts. Sample m has phase
+p = m mod 2. We write a_m for the cycle of the ADC strobe of sample m and b_i
+for the cycle of the transmit strobe of symbol i (for an inserted sample or
+symbol, its grid point). t(i) is the level of symbol i, with
 t(i) = 0 for a missing symbol and for i < 0, and i_m is the newest symbol with
 b_i <= a_m - 2. The estimate and residual of sample m are
 
