@@ -941,8 +941,7 @@ arrives. That step uses the loop after every symbol k with
     b(n_k - K) + K + 4 <= b(n)
 
 and no later symbol. The loop needs nothing else from the equalizer. The cursor
-tap c_K is never adapted with TR_ENABLE = 1 (see "Groups"), so the T/2 FFE
-cannot move its phase against the loop.
+tap c_K is never adapted with TR_ENABLE = 1 (see "Groups").
 
 Reset and restart clear I, delta, the detector history and the slip history
 (there is no previous slip). A write of TR_CFG.KP, KI or EN applies to every
@@ -955,6 +954,31 @@ A slip counts once in CNT_SLIP, in the cycle its interpolant leaves the
 interpolator. A slip never moves the latency, because tap j of symbol k is
 interpolant n_k - j by number and the schedule is anchored to the cursor
 basepoint.
+
+Loop and adaptation
+^^^^^^^^^^^^^^^^^^^
+
+Both terms of the detector are errors that adaptation removes. The DFE tap b1
+cancels the postcursor that z_k D(k-1) measures, and the FFE removes the
+precursor that z_{k-1} D(k) measures. A fixed c_K does not hold the phase of a
+T/2 FFE, because the taps next to the cursor can move it by a fraction of a
+sample. We rely on these rules:
+
+* With TR_ENABLE = 1, b1 must stay fixed like c_K. An adapted b1 leaves the
+  detector with the residual precursor of the minimum-MSE FFE, which has one
+  sign at every phase, so the loop and the FFE drift together. On channel 4 at
+  0 ppm and a far-end phase of 0.45 sample, with the FFE tracking, the
+  interpolants drifted by about 4 samples in 6,000 decisions with the DFE
+  adapting and stayed within 0.03 sample over 3,300 decisions with the DFE
+  fixed.
+* The loop must hold the far end's frequency before the FFE adapts, that is
+  by the end of SYNC. Once the FFE adapts it absorbs part of the phase error,
+  and the integrator moves only with what is left (at -200 ppm it stalled
+  near -100 ppm).
+* A phase error of e samples that the proportional path removes at start-up
+  moves the integrator by about e * 2^(31 + KP - KI) on its way, in the
+  direction of the correction. With KP = 10 and KI = 19 a step of 0.45 sample
+  takes it to the I_MAX clamp, and 0.2 sample to about 200 ppm.
 
 FFE
 ~~~
