@@ -980,6 +980,20 @@ sample. We rely on these rules:
   direction of the correction. With KP = 10 and KI = 19 a step of 0.45 sample
   takes it to the I_MAX clamp, and 0.2 sample to about 200 ppm.
 
+Software therefore starts the loop with TR_CFG.KI = 31, which leaves the
+integrator practically still, and writes the tracking KI once STATUS shows
+SYNC. The proportional path takes the phase in BLIND, and the integrator starts
+from zero. With the DFE fixed and this start, the acquisition from a
+0.45-sample offset on channel 4 at 0 ppm (KP = 10, KI = 19, FFE tracking)
+reaches lock after about 4,100 decisions and holds it over the 300 decisions
+that follow, with the integrator within 40 ppm of zero and the MSE near 0.2.
+With the integrator on from release it locks after about 3,000 decisions and
+loses lock again, and with the DFE adapting as well it does not lock.
+
+At +/-200 ppm this start is not yet enough. The integrator reaches only about
+100 ppm of the 200 ppm (KI = 19), or 135 to 175 ppm (KI = 17), before the FFE
+takes over the phase error.
+
 FFE
 ~~~
 
