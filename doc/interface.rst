@@ -969,7 +969,7 @@ sample. We rely on these rules:
   sign at every phase, so the loop and the FFE drift together. On channel 4 at
   0 ppm and a far-end phase of 0.45 sample, with the FFE tracking, the
   interpolants drifted by about 4 samples in 6,000 decisions with the DFE
-  adapting and stayed within 0.03 sample over 3,300 decisions with the DFE
+  adapting and stayed within 0.04 sample over 3,300 decisions with the DFE
   fixed.
 * The loop must hold the far end's frequency before the FFE adapts, that is
   by the end of SYNC. Once the FFE adapts it absorbs part of the phase error,
