@@ -103,8 +103,14 @@ the tracking gear.
 
 A fixed FFE bank equalizes only near the interpolator fraction it was
 computed for, and a frequency offset sweeps that fraction. The timing tests
-therefore start from the channel's fixed bank with FFE and DFE adaptation in
-TRAIN and tracking in DATA (``tr_adapt_cfg``), the cursor tap staying fixed.
+therefore start from the channel's fixed bank with FFE adaptation in TRAIN and
+tracking in DATA (``tr_adapt_cfg``). The cursor tap and the DFE stay fixed,
+because the loop needs b1 fixed as well as c_K. The loop and the adaptation
+are on from restart release. Software can instead turn each on when the
+sequencer reaches a given state (``tr_en_state``, ``tr_adapt_state``), which
+the tests use to study acquisition. Every ``tr_trace`` decisions the timing
+tests print the MSE, the integrator and the sampling phase of the newest
+interpolant against the instants the fixed bank was made for.
 
 The same testbench also builds without the design (``make test_model``, or
 ``make test_model_one TEST=name``). The model then drives the ports just after
@@ -244,10 +250,14 @@ tests (``+LEN=20``), outside the per-landing run.
        full-scale writes and reads during restart
    * - ec_tx_faults
      - off-grid, missing and stopped transmit strobes while the canceller
-       tracks, the watchdog dropping lock, strobes back on and off the grid
+       tracks, the watchdog dropping lock, strobes back on and off the grid,
+       then a restart on the new transmit phase with lock held and the
+       misadjustment checked
    * - ec_reset
      - rst_n alone and restart alone in mid-traffic, with a window access and
-       a transmit strobe in the first cycle after each
+       a transmit strobe in the first cycle after each (that restart starts
+       on an odd far-end sample, so the bank and cursor move by one
+       interpolant), then a restart released at an ADC strobe
    * - tr_acquire_phase, tr_acquire_fast, tr_acquire_slow
      - acquisition to lock from a sampling phase offset and from +200 and
        -200 ppm, with the integrator checked against the offset

@@ -50,7 +50,7 @@ endtask
 // A link that starts at an unknown sampling phase needs its equalizer to follow the loop,
 // because a fixed bank equalizes only near the phase it was computed for.
 function automatic int tr_adapt_cfg();
-  return int'(setting("tr_adapt_cfg", 35));
+  return int'(setting("tr_adapt_cfg", 33));
 endfunction
 
 // Far end at phase and ppm, the loop on from restart, the equalizer from the channel's fixed
