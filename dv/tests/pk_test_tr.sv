@@ -46,9 +46,10 @@ task automatic tr_check_build();
   if (TR == 0) $fatal(1, "test %s needs a build with TR_ENABLE = 1", test_name);
 endtask
 
-// FFE and DFE adaptation of the timing tests, ADAPT_CFG as a number (0 keeps the banks fixed).
-// A link that starts at an unknown sampling phase needs its equalizer to follow the loop,
-// because a fixed bank equalizes only near the phase it was computed for.
+// Equalizer adaptation of the timing tests, ADAPT_CFG as a number (0 keeps the banks fixed).
+// A link that starts at an unknown sampling phase needs its FFE to follow the loop, because a
+// fixed bank equalizes only near the phase it was computed for. The DFE stays fixed, since an
+// adapted b1 leaves the detector only the precursor to steer on.
 function automatic int tr_adapt_cfg();
   return int'(setting("tr_adapt_cfg", 33));
 endfunction
@@ -81,8 +82,8 @@ endtask
 // once it reaches tr_adapt_state (AGC or below means from restart).
 task automatic tr_restart_link(input int cursor, input int mu0, input bit echo_warm);
   int adapt = tr_adapt_cfg();
-  int en_state = int'(setting("tr_en_state", 3));
-  int adapt_state = int'(setting("tr_adapt_state", 5));
+  int en_state = int'(setting("tr_en_state", SEQ_AGC));
+  int adapt_state = int'(setting("tr_adapt_state", SEQ_AGC));
   int sh_train = int'(setting("tr_gear_train", 12));
   int sh_track = int'(setting("tr_gear_track", 14));
   bit [31:0] gears = (32'(sh_track) << 15) | (32'(sh_track) << 10) | (32'(sh_train + 1) << 5) |
