@@ -91,12 +91,12 @@ training lengths, echo level, loop shifts, equalizer adaptation, noise) from
 ``dv/tests/cases/link.txt``, and a plusarg of the same name in capitals
 (``+TR_KP=10``) overrides a setting for one run.
 
-A sign-error canceller under double talk moves every tap by about one step
-per update in a direction that the far-end signal mostly decides, so its
-residual echo falls with the step and its convergence slows with it. On the
-test channels the hardware gears take tens of thousands of symbols from zero
-to the residual that the hand-over needs. Only ec_converge starts the
-canceller from zero. The other echo tests and the timing tests in echo
+The canceller moves every tap by one step per update, and under double talk
+the far-end signal mostly decides the direction, so its residual echo falls
+with the step and its convergence slows with it. From zero under double talk
+the canceller of ec_converge had reached a misadjustment of -22 dB after
+62,000 symbols, short of the -30 dB or so that the hand-over needs at an echo
+9 dB above the far end. Only ec_converge starts the canceller from zero. The other echo tests and the timing tests in echo
 builds load the channel's echo path into the window during restart, as
 software that keeps its echo estimate across a restart would, and adapt in
 the tracking gear.
@@ -204,9 +204,10 @@ model and checks its latency. Register reads that the specification lets
 follow their events within 8 cycles are compared with the model's values over
 those cycles. A counter may also read any value inside one step of the model,
 because a sample saturation and a symbol saturation of one class in the same
-cycle both count and may reach the register in different cycles. The list in ``dv/mk/top.mk`` names the build of
-each run. ``make test_top_long`` runs the long versions of the echo and timing
-tests (``+LEN=20``), outside the per-landing run.
+cycle both count and may reach the register in different cycles. The list in
+``dv/mk/top.mk`` names the build of each run. ``make test_top_long`` runs the
+long versions of the echo and timing tests (``+LEN=20``), outside the
+per-landing run.
 
 .. list-table::
    :header-rows: 1
