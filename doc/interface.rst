@@ -628,8 +628,8 @@ sample moved to S16F14, one register later.
 With it, the canceller holds 192 coefficients h[p][j], S24F23, 96 taps j for
 each T/2 phase p. The estimate uses the upper 16 bits of each coefficient, and
 the lower 8 bits let the small steps of the last gear average out. Without
-them every update would move each tap by at least 2^-15, which leaves a
-residual echo noise that stops training on long lines.
+them every update would move a tap by at least 2^-15 per unit of level, which
+leaves a residual echo noise that stops training on long lines.
 
 ADC samples are numbered m = 0, 1, ... from the first sample after reset or
 restart, and transmit symbols i = 0, 1, ... in the same way, both counting the
@@ -661,10 +661,13 @@ Update
 
 When sample m is updated, every tap of its phase changes by sign-error LMS:
 
-    h[p][j] = sat(h[p][j] + sgn(r_m) * sgn(t(i_m - j)) * 2^(15 - s), 24)
+    h[p][j] = sat(h[p][j] + sgn(r_m) * t(i_m - j) * 2^(15 - s), 24)
 
-with sgn(0) = 0 and s the step shift of the gear of sample m, so a tap moves by
-2^-(s + 8) and s = 0 to 15 gives steps from 2^-8 to 2^-23. The taps are
+with sgn(0) = 0, t the level of the symbol (0 for a missing symbol) and s the
+step shift of the gear of sample m. The change is in LSBs of h (2^-23), so a
+tap moves by |t| * 2^-(s + 8), from 7 * 2^-8 at s = 0 down to 2^-23 for
+|t| = 1 at s = 15. The product is formed by shift and add, and the sum
+saturates to the S24F23 range before it is stored. The taps are
 updated six at a time. The update of taps 6q to 6q + 5 (q = 0..15) lands at
 the clock edge that ends cycle a_m + 2 + q, and v_{m+2}[j] is the value of the
 tap right after that edge. The two phases alternate, so the store serves six
@@ -679,6 +682,9 @@ and the last sample that found ADAPT_EN clear. Sample m uses the step shift
 SH0 while c_m < 1024 LEN0, SH1 while c_m < 1024 (LEN0 + LEN1), and SH2 after
 that. FREEZE holds c_m, so adaptation resumes in the gear it left. Clearing
 ADAPT_EN starts the schedule again from gear 0.
+
+A tap moves |t| steps per update, 4 on average over the PAM-8 levels, so
+its mean movement is about two shifts above the step of its gear.
 
 A sample counts once in CNT_SAT_EC if its residual or the update of any of its
 taps saturates. The count is made at the edge that ends cycle a_m + 18.
@@ -1593,7 +1599,7 @@ ignore writes.
      - EC_CFG
      - RW
      - 0
-     - [0] ADAPT_EN, [1] FREEZE, [7:4] SH0, [11:8] SH1, [15:12] SH2 (step 2^-(SH + 8)), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
+     - [0] ADAPT_EN, [1] FREEZE, [7:4] SH0, [11:8] SH1, [15:12] SH2 (step |t| * 2^-(SH + 8)), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
    * - 0x0C0
      - TR_CFG
      - RW
