@@ -33,6 +33,7 @@ module pk_ec (
   localparam integer DIFF_W = PK_EC_EST_W + 2;  // 16 x - estimate + 1
   localparam integer RES_FULL_W = DIFF_W - 1;
   localparam integer UPD_W = PK_EC_CW + 1;
+  localparam integer MOVE_W = PK_EC_DELTA_W + PK_LEV_W - 1;  // |t| * 2^(15 - s), at most 7 * 2^15
   localparam integer UNIT_SH = $clog2(PK_EC_GEAR_UNIT);
   localparam integer LEN_SUM_W = PK_EC_CFG_LEN_W + 1;
 
@@ -89,6 +90,22 @@ module pk_ec (
     end
   endfunction
 
+  // TAP MOVEMENT, LEVEL MAGNITUDE TIMES THE STEP
+  // The step is a single power of two, so the three shifted terms never overlap and OR adds them.
+  function [MOVE_W-1:0] ec_move;
+    input [PK_LEV_W-1:0] level;
+    input [PK_EC_DELTA_W-1:0] step;
+    reg [PK_LEV_W-2:0] mag;
+    reg [MOVE_W-1:0] term;
+    begin
+      mag = level[PK_LEV_W-1] ? (~level[PK_LEV_W-2:0] + MAG_ONE) : level[PK_LEV_W-2:0];
+      term = {{(MOVE_W - PK_EC_DELTA_W) {1'b0}}, step};
+      ec_move = (mag[0] ? term : {MOVE_W{1'b0}}) |
+          (mag[1] ? (term << 1) : {MOVE_W{1'b0}}) |
+          (mag[2] ? (term << 2) : {MOVE_W{1'b0}});
+    end
+  endfunction
+
   // TRANSMIT HISTORY, newest level at index 0
   reg [HIST_BITS-1:0] ec_hist_q;
   wire [PK_LEV_W-1:0] ec_hist_lev[0:PK_EC_HIST-1];
@@ -124,6 +141,7 @@ module pk_ec (
   wire [PK_EC_GEAR_CNT_W-1:0] ec_gear_lim1;
   wire [LEN_SUM_W-1:0] ec_len_sum;
   reg [PK_EC_CFG_SH_W-1:0] ec_gear_shift;
+  wire [PK_EC_DELTA_W-1:0] ec_gear_step;
   wire ec_adapt;
   reg ec_upd_en_q;
   reg ec_upd_pos_q;
@@ -140,12 +158,15 @@ module pk_ec (
   wire ec_issue_phase;
   wire ec_issue_off;
   wire [HIST_IDX_W-1:0] ec_issue_base;
+  wire [PK_EC_DELTA_W-1:0] ec_issue_gear_step;
+  reg [PK_EC_LANES*MOVE_W-1:0] ec_issue_move;
 
   // UPDATE STAGE
   reg ec_s1_valid_q;
   reg [PK_EC_ROW_W-1:0] ec_s1_row_q;
   reg [PK_EC_LANES*PK_LEV_W-1:0] ec_s1_lev_q;
   reg [PK_LEV_W-1:0] ec_prev_lev_q;  // last level of the row before
+  reg [PK_EC_LANES*MOVE_W-1:0] ec_s1_move_q;
   wire [ROW_BITS-1:0] ec_s1_coef;
   wire [PK_EC_IDX_W-1:0] ec_s1_base;
   wire ec_s1_first;
@@ -274,6 +295,7 @@ module pk_ec (
     end
   end
 
+  assign ec_gear_step = STEP_TOP >> ec_gear_shift;
   assign ec_adapt = cfg_ec[PK_EC_CFG_ADAPT_EN] & ~cfg_ec[PK_EC_CFG_FREEZE] & ~in_missing;
 
   // SAMPLE STATE AND UPDATE PARAMETERS
@@ -294,7 +316,7 @@ module pk_ec (
       ec_upd_en_q   <= ec_adapt;
       ec_upd_pos_q  <= ~ec_res_value[PK_RES_W-1] & (|ec_res_value);
       ec_upd_neg_q  <= ec_res_value[PK_RES_W-1];
-      ec_upd_step_q <= STEP_TOP >> ec_gear_shift;
+      ec_upd_step_q <= ec_gear_step;
       if (!cfg_ec[PK_EC_CFG_ADAPT_EN]) begin
         ec_gear_cnt_q <= {PK_EC_GEAR_CNT_W{1'b0}};
       end else if (ec_adapt && ec_gear_cnt_q != GEAR_CNT_MAX) begin
@@ -311,6 +333,7 @@ module pk_ec (
   assign ec_issue_off = ec_smp_take ? ec_tx_prev_q : ec_swp_off_q;
   assign ec_issue_base = {1'b0, ec_issue_step, 2'b00} + {2'b00, ec_issue_step, 1'b0} +
       {{(HIST_IDX_W - 1) {1'b0}}, ec_issue_off};
+  assign ec_issue_gear_step = ec_smp_take ? ec_gear_step : ec_upd_step_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,10 +357,12 @@ module pk_ec (
     end
   end
 
+  // The tap movement is registered with the levels, so the update stage keeps a single add.
   always @(*) begin
     for (lane = 0; lane < PK_EC_LANES; lane = lane + 1) begin
       ec_lev_idx = ec_issue_base + lane[HIST_IDX_W-1:0];
       ec_issue_lev[lane*PK_LEV_W+:PK_LEV_W] = ec_hist_lev[ec_lev_idx];
+      ec_issue_move[lane*MOVE_W+:MOVE_W] = ec_move(ec_hist_lev[ec_lev_idx], ec_issue_gear_step);
     end
   end
 
@@ -346,13 +371,15 @@ module pk_ec (
       ec_s1_valid_q <= 1'b0;
       ec_s1_row_q   <= {PK_EC_ROW_W{1'b0}};
       ec_s1_lev_q   <= {(PK_EC_LANES * PK_LEV_W) {1'b0}};
+      ec_s1_move_q  <= {(PK_EC_LANES * MOVE_W) {1'b0}};
       ec_prev_lev_q <= {PK_LEV_W{1'b0}};
     end else begin
       ec_s1_valid_q <= ec_issue;
       ec_prev_lev_q <= ec_s1_lev_q[(PK_EC_LANES-1)*PK_LEV_W+:PK_LEV_W];
       if (ec_issue) begin
         ec_s1_row_q <= {ec_issue_phase, ec_issue_step};
-        ec_s1_lev_q <= ec_issue_lev;
+        ec_s1_lev_q  <= ec_issue_lev;
+        ec_s1_move_q <= ec_issue_move;
       end
     end
   end
@@ -384,7 +411,7 @@ module pk_ec (
       step_up = ec_upd_en_q & ((ec_upd_pos_q & level_pos) | (ec_upd_neg_q & level_neg));
       step_down = ec_upd_en_q & ((ec_upd_pos_q & level_neg) | (ec_upd_neg_q & level_pos));
       // Step down as complement plus carry, one add per lane
-      delta = {{(UPD_W - PK_EC_DELTA_W) {1'b0}}, ec_upd_step_q};
+      delta = {{(UPD_W - MOVE_W) {1'b0}}, ec_s1_move_q[lane*MOVE_W+:MOVE_W]};
       delta = step_up ? delta : step_down ? ~delta : {UPD_W{1'b0}};
       sum = {coef[PK_EC_CW-1], coef} + delta + {{(UPD_W - 1) {1'b0}}, step_down};
       lane_sat = sum[UPD_W-1] != sum[UPD_W-2];

@@ -30,6 +30,7 @@ module pk_ec_chk (
     input logic [  7:0] ec_pend_idx_q,
     input logic [ 15:0] ec_upd_step_q,
     input logic         ec_upd_en_q,
+    input logic [ 23:0] ec_s1_lev_q,
     input logic [143:0] ec_s1_coef,
     input logic [143:0] ec_s1_new,
     input logic [  7:0] ec_s1_base
@@ -38,21 +39,25 @@ module pk_ec_chk (
   localparam int STEPS = 16;
   localparam int LANES = 6;
   localparam int CW = 24;  // coefficient S24F23
+  localparam int LEV_W = 4;
   localparam int COEF_MAX = 2 ** (CW - 1) - 1;
   localparam int COEF_MIN = -(2 ** (CW - 1));
 
-  // A lane moves by the step of its sample or not at all, clamped at the S24F23 bounds,
-  // unless a window write to its tap lands at the same edge.
+  // A lane moves by its level's magnitude times the step of its sample or not at all, clamped
+  // at the S24F23 bounds, unless a window write to its tap lands at the same edge.
   function automatic bit update_in_bounds(input logic [143:0] old_row, input logic [143:0] new_row,
-                                          input logic [15:0] step, input bit enable, input bit land,
+                                          input logic [23:0] levels, input logic [15:0] step,
+                                          input bit enable, input bit land,
                                           input logic [7:0] land_idx, input logic [7:0] base);
     bit ok = 1;
     for (int lane = 0; lane < LANES; lane++) begin
       int old_value = int'($signed(old_row[lane*CW+:CW]));
       int new_value = int'($signed(new_row[lane*CW+:CW]));
+      int level = int'($signed(levels[lane*LEV_W+:LEV_W]));
+      int move = (level < 0 ? -level : level) * int'(step);
       int delta = new_value - old_value;
-      int up = old_value + int'(step);
-      int down = old_value - int'(step);
+      int up = old_value + move;
+      int down = old_value - move;
       if (land && (land_idx == base + 8'(lane))) continue;
       if (!enable) begin
         ok &= delta == 0;
@@ -154,11 +159,12 @@ module pk_ec_chk (
 
   a_update_bounds :
   assert property (@(posedge clk) disable iff (!rst_n) ec_s1_write |-> update_in_bounds(
-      ec_s1_coef, ec_s1_new, ec_upd_step_q, ec_upd_en_q, ec_land, ec_pend_idx_q, ec_s1_base
+      ec_s1_coef, ec_s1_new, ec_s1_lev_q, ec_upd_step_q, ec_upd_en_q, ec_land, ec_pend_idx_q,
+      ec_s1_base
   ))
   else begin
     chk_errors = chk_errors + 1;
-    $error("pk_ec_chk: a tap moved by other than one step of its sample");
+    $error("pk_ec_chk: a tap moved by other than its level times the step of its sample");
   end
 
   // WINDOW WRITES
@@ -249,6 +255,7 @@ bind pk_ec pk_ec_chk u_chk (
     .ec_pend_idx_q(ec_pend_idx_q),
     .ec_upd_step_q(ec_upd_step_q),
     .ec_upd_en_q  (ec_upd_en_q),
+    .ec_s1_lev_q  (ec_s1_lev_q),
     .ec_s1_coef   (ec_s1_coef),
     .ec_s1_new    (ec_s1_new),
     .ec_s1_base   (ec_s1_base)

@@ -279,7 +279,7 @@ module tb_ec;
         for (int k = 0; k < LANES; k++) begin
           int j = LANES * q + k;
           int idx = TAPS * sw_p + j;
-          longint sum = longint'(m_h[idx]) + sw_dir * sgn(m_level(sw_im - j)) * sw_step;
+          longint sum = longint'(m_h[idx]) + sw_dir * m_level(sw_im - j) * sw_step;
           if (sum > COEF_MAX || sum < COEF_MIN) sw_sat = 1'b1;
           m_h[idx] = sat_coef(sum);
         end
@@ -647,7 +647,7 @@ module tb_ec;
     do_reset(3);
     restart_cmd = 1'b1;
     run(3);
-    cfg_cmd = ec_cfg(1'b1, 1'b0, 0, 3, 7, 1, 3);
+    cfg_cmd = ec_cfg(1'b1, 1'b0, 2, 5, 9, 1, 3);
     streams_on = 1'b1;
     measure_on = 1'b1;
     measure_count = 0;
