@@ -91,12 +91,12 @@ training lengths, echo level, loop shifts, equalizer adaptation, noise) from
 ``dv/tests/cases/link.txt``, and a plusarg of the same name in capitals
 (``+TR_KP=10``) overrides a setting for one run.
 
-The canceller moves every tap by one step per update, and under double talk
-the far-end signal mostly decides the direction, so its residual echo falls
-with the step and its convergence slows with it. From zero under double talk
-the canceller of ec_converge had reached a misadjustment of -22 dB after
-62,000 symbols, short of the -30 dB or so that the hand-over needs at an echo
-9 dB above the far end. Only ec_converge starts the canceller from zero. The other echo tests and the timing tests in echo
+Under double talk the far-end signal mostly decides the direction of each
+canceller update, so the residual echo falls with the step and convergence
+slows with it. From zero under double talk the gears take tens of thousands of
+symbols to the residual that the hand-over needs, about -30 dB of
+misadjustment at an echo 9 dB above the far end. Only ec_converge starts the
+canceller from zero. The other echo tests and the timing tests in echo
 builds load the channel's echo path into the window during restart, as
 software that keeps its echo estimate across a restart would, and adapt in
 the tracking gear.
@@ -106,9 +106,10 @@ computed for, and a frequency offset sweeps that fraction. The timing tests
 therefore start from the channel's fixed bank with FFE adaptation in TRAIN and
 tracking in DATA (``tr_adapt_cfg``). The cursor tap and the DFE stay fixed,
 because the loop needs b1 fixed as well as c_K. The loop and the adaptation
-are on from restart release. Software can instead turn each on when the
-sequencer reaches a given state (``tr_en_state``, ``tr_adapt_state``), which
-the tests use to study acquisition. Every ``tr_trace`` decisions the timing
+are on from restart release, and KI is held at 31 until the sequencer reaches
+SYNC (``tr_ki_state``), so the start-up phase step does not wind the
+integrator up. Software can also turn the loop and the adaptation on by
+sequencer state (``tr_en_state``, ``tr_adapt_state``). Every ``tr_trace`` decisions the timing
 tests print the MSE, the integrator and the sampling phase of the newest
 interpolant against the instants the fixed bank was made for.
 

@@ -224,7 +224,7 @@
             int p = job_phase[i];
             for (int j = EC_LANES * q; j < EC_LANES * q + EC_LANES; j++) begin
               if (job_update[i]) begin
-                int s = sgn(job_r[i]) * sgn(tx_level(job_newest[i] - j));
+                longint s = longint'(sgn(job_r[i])) * tx_level(job_newest[i] - j);
                 if (s != 0) begin
                   longint hn = longint'(ec_h[p][j]) + s * (64'sd1 <<< (15 - job_shift[i]));
                   ec_h[p][j] = int'(sat(hn, EC_COEF_W));

@@ -78,52 +78,58 @@ task automatic tr_link(input int channel, input real sigma, input real phase, in
 endtask
 
 // Programs the link in restart and releases it: bank of the cursor, loop, gears and adaptation.
-// Software turns the loop on once the sequencer reaches tr_en_state and sets CTRL.ADAPT_EN
-// once it reaches tr_adapt_state (AGC or below means from restart).
+// Software turns the loop on once the sequencer reaches tr_en_state, sets CTRL.ADAPT_EN once
+// it reaches tr_adapt_state, and holds KI at 31 until tr_ki_state (AGC or below means from
+// restart). With the integrator held, the proportional path takes the start-up phase step in
+// BLIND without winding the integrator up.
 task automatic tr_restart_link(input int cursor, input int mu0, input bit echo_warm);
   int adapt = tr_adapt_cfg();
   int en_state = int'(setting("tr_en_state", SEQ_AGC));
   int adapt_state = int'(setting("tr_adapt_state", SEQ_AGC));
+  int ki_state = int'(setting("tr_ki_state", SEQ_AGC));
   int sh_train = int'(setting("tr_gear_train", 12));
   int sh_track = int'(setting("tr_gear_track", 14));
   bit [31:0] gears = (32'(sh_track) << 15) | (32'(sh_track) << 10) | (32'(sh_train + 1) << 5) |
       32'(sh_train);
   bit [31:0] run = CTRL_RUN;
   bit [31:0] st;
-  bit loop_on;
-  bit adapt_on;
+  int state;
+  bit loop_on = en_state <= SEQ_AGC;
+  bit adapt_on = adapt == 0 || adapt_state <= SEQ_AGC;
+  bit ki_on = ki_state <= SEQ_AGC;
   longint stop_at;
   configure_link(cursor, tr_mse_shift);
   if (setting("tr_train_min", 64) != 64)
     wr(R_TRAIN_CFG, (32'd16 << 16) | 32'(setting("tr_train_min", 64)));
-  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, (en_state <= SEQ_AGC) ? tr_en : 0, mu0));
+  wr(R_TR_CFG, tr_cfg_word(tr_kp, ki_on ? tr_ki : 31, loop_on ? tr_en : 0, mu0));
   if (EC != 0 && echo_warm) ec_warm_start();
   if (adapt != 0) begin
     wr(R_ADAPT_CFG, 32'(adapt));
     wr(R_GEAR_FFE, gears);
     wr(R_GEAR_DFE, gears);
     wr(R_GEAR_LEN, (32'd4 << 20) | (32'd4 << 10) | 32'd4);
-    if (adapt_state <= SEQ_AGC) run |= 32'd1 << CTRL_ADAPT_EN;
+    if (adapt_on) run |= 32'd1 << CTRL_ADAPT_EN;
   end
   start_link(int'(setting("tr_train", 2000)), run);
 
-  // loop and adaptation on as the sequencer passes their states
-  loop_on = en_state <= SEQ_AGC;
-  adapt_on = adapt == 0 || adapt_state <= SEQ_AGC;
+  // loop, integrator and adaptation on as the sequencer passes their states
   stop_at = model.n_dec + 6000;
-  while (!(loop_on && adapt_on) && model.n_dec < stop_at) begin
+  while (!(loop_on && adapt_on && ki_on) && model.n_dec < stop_at) begin
     read_status(st);
-    if (!loop_on && int'(st[ST_SEQ+:3]) >= en_state && int'(st[ST_SEQ+:3]) <= SEQ_DATA) begin
-      qwr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, tr_en, mu0));
-      loop_on = 1;
-      $display("[tb] decision %0d: loop on in state %0d", model.n_dec, st[ST_SEQ+:3]);
-    end
-    if (!adapt_on && int'(st[ST_SEQ+:3]) >= adapt_state && int'(st[ST_SEQ+:3]) <= SEQ_DATA)
+    state = int'(st[ST_SEQ+:3]);
+    if (state <= SEQ_DATA && ((!loop_on && state >= en_state) || (!ki_on && state >= ki_state)))
     begin
+      loop_on |= state >= en_state;
+      ki_on |= state >= ki_state;
+      qwr(R_TR_CFG, tr_cfg_word(tr_kp, ki_on ? tr_ki : 31, loop_on ? tr_en : 0, mu0));
+      $display("[tb] decision %0d: loop %s, KI %0d in state %0d", model.n_dec,
+               loop_on ? "on" : "off", ki_on ? tr_ki : 31, state);
+    end
+    if (!adapt_on && state >= adapt_state && state <= SEQ_DATA) begin
       run |= 32'd1 << CTRL_ADAPT_EN;
       qwr(R_CTRL, run);
       adapt_on = 1;
-      $display("[tb] decision %0d: adaptation on in state %0d", model.n_dec, st[ST_SEQ+:3]);
+      $display("[tb] decision %0d: adaptation on in state %0d", model.n_dec, state);
     end
     wait_decisions(1);
   end
