@@ -91,11 +91,11 @@ training lengths, echo level, loop shifts, equalizer adaptation, noise) from
 ``dv/tests/cases/link.txt``, and a plusarg of the same name in capitals
 (``+TR_KP=10``) overrides a setting for one run.
 
-A sign-error canceller under double talk moves every tap by about one step
-per update in a direction that the far-end signal mostly decides, so its
-residual echo falls with the step and its convergence slows with it. On the
-test channels the hardware gears take tens of thousands of symbols from zero
-to the residual that the hand-over needs. Only ec_converge starts the
+Under double talk the far-end signal mostly decides the direction of each
+canceller update, so the residual echo falls with the step and convergence
+slows with it. From zero under double talk the gears take tens of thousands of
+symbols to the residual that the hand-over needs, about -30 dB of
+misadjustment at an echo 9 dB above the far end. Only ec_converge starts the
 canceller from zero. The other echo tests and the timing tests in echo
 builds load the channel's echo path into the window during restart, as
 software that keeps its echo estimate across a restart would, and adapt in
@@ -103,8 +103,15 @@ the tracking gear.
 
 A fixed FFE bank equalizes only near the interpolator fraction it was
 computed for, and a frequency offset sweeps that fraction. The timing tests
-therefore start from the channel's fixed bank with FFE and DFE adaptation in
-TRAIN and tracking in DATA (``tr_adapt_cfg``), the cursor tap staying fixed.
+therefore start from the channel's fixed bank with FFE adaptation in TRAIN and
+tracking in DATA (``tr_adapt_cfg``). The cursor tap and the DFE stay fixed,
+because the loop needs b1 fixed as well as c_K. The loop and the adaptation
+are on from restart release, and KI is held at 31 until the sequencer reaches
+SYNC (``tr_ki_state``), so the start-up phase step does not wind the
+integrator up. Software can also turn the loop and the adaptation on by
+sequencer state (``tr_en_state``, ``tr_adapt_state``). Every ``tr_trace`` decisions the timing
+tests print the MSE, the integrator and the sampling phase of the newest
+interpolant against the instants the fixed bank was made for.
 
 The same testbench also builds without the design (``make test_model``, or
 ``make test_model_one TEST=name``). The model then drives the ports just after
@@ -198,9 +205,10 @@ model and checks its latency. Register reads that the specification lets
 follow their events within 8 cycles are compared with the model's values over
 those cycles. A counter may also read any value inside one step of the model,
 because a sample saturation and a symbol saturation of one class in the same
-cycle both count and may reach the register in different cycles. The list in ``dv/mk/top.mk`` names the build of
-each run. ``make test_top_long`` runs the long versions of the echo and timing
-tests (``+LEN=20``), outside the per-landing run.
+cycle both count and may reach the register in different cycles. The list in
+``dv/mk/top.mk`` names the build of each run. ``make test_top_long`` runs the
+long versions of the echo and timing tests (``+LEN=20``), outside the
+per-landing run.
 
 .. list-table::
    :header-rows: 1
@@ -244,10 +252,14 @@ tests (``+LEN=20``), outside the per-landing run.
        full-scale writes and reads during restart
    * - ec_tx_faults
      - off-grid, missing and stopped transmit strobes while the canceller
-       tracks, the watchdog dropping lock, strobes back on and off the grid
+       tracks, the watchdog dropping lock, strobes back on and off the grid,
+       then a restart on the new transmit phase with lock held and the
+       misadjustment checked
    * - ec_reset
      - rst_n alone and restart alone in mid-traffic, with a window access and
-       a transmit strobe in the first cycle after each
+       a transmit strobe in the first cycle after each (that restart starts
+       on an odd far-end sample, so the bank and cursor move by one
+       interpolant), then a restart released at an ADC strobe
    * - tr_acquire_phase, tr_acquire_fast, tr_acquire_slow
      - acquisition to lock from a sampling phase offset and from +200 and
        -200 ppm, with the integrator checked against the offset
