@@ -204,7 +204,7 @@ class, and sets EVENT.SAT.
      - each conversion
      - CNT_SAT_DFE
    * - tail state s
-     - S32F16
+     - S32F16, biquad S32F(16 - B)
      - state update
      - CNT_SAT_TAIL
    * - adaptation accumulators
@@ -1010,19 +1010,30 @@ the sequencer has set after processing symbol k - 1.
 Tail sections
 ~~~~~~~~~~~~~
 
-Each section has a start count N in 1..16 (TAIL_CFG) and an enable. Once per
-symbol, with X = D(k - N - 1):
+Each section has a start count N in 1..16 (TAIL_CFG) and an enable, and the
+biquad has an input shift B in 0..7 (TAIL_CFG.BQ_SHIFT). Once per symbol, with
+X = D(k - N - 1):
 
-    first order: s[k] = sat(rnd(p * s[k-1], 22) + X * 2^16, 32)
-    biquad:      s[k] = sat(rnd(-a1 * s[k-1] - a2 * s[k-2], 22) + X * 2^16, 32)
-    output:      o[k] = rnd(g * s[k], 17)                  (F16)
+    first order:  s[k] = sat(rnd(p * s[k-1], 22) + X * 2^16, 32)
+                  o[k] = rnd(g * s[k], 17)                  (F16)
+    biquad:       s[k] = sat(rnd(-a1 * s[k-1] - a2 * s[k-2], 22) + X * 2^(16 - B), 32)
+                  o[k] = rnd(g * s[k], 17 - B)              (F16)
     T_k = sum of o[k] over enabled sections (exact)
 
 p, a1 and a2 are the stored words (S24F22) and g the datapath gain (S18F17).
 The sum -a1 * s[k-1] - a2 * s[k-2] is formed exactly and rounded once. A
 disabled section has state 0 and output 0, so a section that is enabled at a
-boundary starts from state 0. Poles, gains, enables and start counts are those
-of symbol k's window. Restart and reset clear the states.
+boundary starts from state 0. Poles, gains, enables, start counts and B are
+those of symbol k's window. Restart and reset clear the states.
+
+The biquad state is S32F(16 - B). A repeated root r close to one gives the
+biquad a gain of about 1 / (1 - r)^2 at low frequencies. With B = 0, the state
+format of the first-order sections, a double root at 0.998 saturates the state
+on about a fifth of the symbols, and the sensitivities reach their limit above
+about 0.99. Each step of B doubles the range of the state and of its
+sensitivities (see "Adaptation") and halves their resolution, while the output
+and the gradient factors keep their scale. B is not applied to the stored
+states, so it should only be changed while the biquad is disabled.
 
 Because N >= 1, the input of symbol k is a decision of symbol k - 2 or older,
 which is known when the window of symbol k opens. Every section sustains a
@@ -1059,10 +1070,11 @@ shift of its group (see "Gears"). The updates are:
 
     FFE tap j:   W = sat(W - rnd(e * v_j * 2^3, sh), 24)
     DFE tap j:   W = sat(W + rnd(e * D_j * 2^14, sh), 24)
-    gain i:      W = sat(W + rnd(e * s_i, sh + 1), 24)
+    gain i:      W = sat(W + rnd(e * s_i * 2^B_i, sh + 1), 24)
 
-so that the step of the FFE and gain groups is 2^-sh in the units of their
-coefficients and that of the DFE group is 2^(1 - sh).
+with B_i = 0 for the first-order sections and B_i = B of symbol k's window for
+the biquad, so that the step of the FFE and gain groups is 2^-sh in the units
+of their coefficients and that of the DFE group is 2^(1 - sh).
 
 Poles follow the gradient through sensitivities (S32F12), which are computed
 for every symbol whether or not an update is made. For the first-order
@@ -1071,16 +1083,21 @@ sections (i = 1, 2) and the biquad:
     sigma_i[k] = sat(floor(s_i[k-1] / 2^4) + rnd(p_i * sigma_i[k-1], 22), 32)
     alpha[k]   = sat(rnd(-a1 * alpha[k-1] - a2 * alpha[k-2], 22) - floor(s_b[k-1] / 2^4), 32)
 
+with the biquad state s_b in its own format, so alpha is S32F(12 - B) and
+sigma_i is S32F12.
+
 Here s[k-1] is the state kept for symbol k, and after a clear of the section in
 symbol k - 1 the recursion starts from sigma_i[k-1] = 0 (alpha[k-1] =
 alpha[k-2] = 0 for the biquad) as well. alpha[k] is
 the sensitivity of s[k] to a1 and alpha[k-1] the one to a2. Because the
 recursion runs on a1 and a2 themselves, it stays finite and exact when the
 biquad roots merge into a repeated root. A disabled section has zero
-sensitivities. The gradient factors (S32F12) are
+sensitivities. The gradient factors (S32F12, whatever B) are
 
     h_1 = sat(rnd(g1 * sigma_1[k], 17), 32)      h_2 = sat(rnd(g2 * sigma_2[k], 17), 32)
-    h_a1 = sat(rnd(gb * alpha[k], 17), 32)       h_a2 = sat(rnd(gb * alpha[k-1], 17), 32)
+    h_a1 = sat(rnd(gb * alpha[k], 17 - B), 32)   h_a2 = sat(rnd(gb * alpha[k-1], 17 - B), 32)
+
+B being that of symbol k's window.
 
 The engine keeps every pole at 8 more fraction bits than the bank, as
 E = W * 2^8 + x with x in 0..255 (S32F30). The update of a pole with factor h is
@@ -1496,7 +1513,7 @@ ignore writes.
      - TAIL_CFG
      - RW
      - 0
-     - [3:0] N1 - 1, [7:4] N2 - 1, [11:8] NB - 1, [16] T1_EN, [17] T2_EN, [18] TB_EN, [31:24] SAT_LIMIT (symbols, 0 disables)
+     - [3:0] N1 - 1, [7:4] N2 - 1, [11:8] NB - 1, [14:12] BQ_SHIFT, [16] T1_EN, [17] T2_EN, [18] TB_EN, [31:24] SAT_LIMIT (symbols, 0 disables)
    * - 0x02C
      - RMAX
      - RW
