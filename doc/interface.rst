@@ -1011,7 +1011,7 @@ Tail sections
 ~~~~~~~~~~~~~
 
 Each section has a start count N in 1..16 (TAIL_CFG) and an enable, and the
-biquad has an input shift B in 0..7 (TAIL_CFG.BQ_SHIFT). Once per symbol, with
+biquad has an input shift B in 0..15 (TAIL_CFG.BQ_SHIFT). Once per symbol, with
 X = D(k - N - 1):
 
     first order:  s[k] = sat(rnd(p * s[k-1], 22) + X * 2^16, 32)
@@ -1027,13 +1027,12 @@ boundary starts from state 0. Poles, gains, enables, start counts and B are
 those of symbol k's window. Restart and reset clear the states.
 
 The biquad state is S32F(16 - B). A repeated root r close to one gives the
-biquad a gain of about 1 / (1 - r)^2 at low frequencies. With B = 0, the state
-format of the first-order sections, a double root at 0.998 saturates the state
-on about a fifth of the symbols, and the sensitivities reach their limit above
-about 0.99. Each step of B doubles the range of the state and of its
-sensitivities (see "Adaptation") and halves their resolution, while the output
-and the gradient factors keep their scale. B is not applied to the stored
-states, so it should only be changed while the biquad is disabled.
+biquad a gain of about 1 / (1 - r)^2 at low frequencies and its sensitivity
+alpha (see "Adaptation") a far larger one, so with B = 0 alpha saturates near
+merged roots well inside the default rmax. Each step of B doubles the range of
+the state and of alpha and halves their resolution, while the output and the
+gradient factors keep their scale. B is not applied to the stored states, so
+it should only be changed while the biquad is disabled.
 
 Because N >= 1, the input of symbol k is a decision of symbol k - 2 or older,
 which is known when the window of symbol k opens. Every section sustains a
@@ -1513,7 +1512,7 @@ ignore writes.
      - TAIL_CFG
      - RW
      - 0
-     - [3:0] N1 - 1, [7:4] N2 - 1, [11:8] NB - 1, [14:12] BQ_SHIFT, [16] T1_EN, [17] T2_EN, [18] TB_EN, [31:24] SAT_LIMIT (symbols, 0 disables)
+     - [3:0] N1 - 1, [7:4] N2 - 1, [11:8] NB - 1, [15:12] BQ_SHIFT, [16] T1_EN, [17] T2_EN, [18] TB_EN, [31:24] SAT_LIMIT (symbols, 0 disables)
    * - 0x02C
      - RMAX
      - RW

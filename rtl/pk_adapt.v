@@ -205,23 +205,28 @@ module pk_adapt #(
   reg [2*PK_FFE_TAPS-1:0] win_ffe_mask_st;
   reg [2*PK_DFE_TAPS-1:0] win_dfe_mask_st;
   reg [2*PK_TAILS-1:0] win_tail_en_st;
+  reg [2*PK_BQ_SHIFT_W-1:0] win_bq_shift_st;
   wire [PK_TAILS-1:0] win_tail_en;
+  wire [PK_BQ_SHIFT_W-1:0] win_bq_shift;
 
   assign win_tail_en = {
     mon_tail_cfg[PK_TAIL_TB_EN] & (BIQUAD_ENABLE != 0),
     mon_tail_cfg[PK_TAIL_T2_EN],
     mon_tail_cfg[PK_TAIL_T1_EN]
   };
+  assign win_bq_shift = mon_tail_cfg[PK_TAIL_BQ_SHIFT_LSB+:PK_BQ_SHIFT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_ffe_mask_st <= {(2 * PK_FFE_TAPS) {1'b0}};
       win_dfe_mask_st <= {(2 * PK_DFE_TAPS) {1'b0}};
       win_tail_en_st  <= {(2 * PK_TAILS) {1'b0}};
+      win_bq_shift_st <= {(2 * PK_BQ_SHIFT_W) {1'b0}};
     end else if (tr_sym_pre & ~dp_restart) begin
       win_ffe_mask_st[win_new_tag*PK_FFE_TAPS+:PK_FFE_TAPS] <= mon_ffe_mask;
       win_dfe_mask_st[win_new_tag*PK_DFE_TAPS+:PK_DFE_TAPS] <= mon_dfe_mask;
       win_tail_en_st[win_new_tag*PK_TAILS+:PK_TAILS] <= win_tail_en;
+      win_bq_shift_st[win_new_tag*PK_BQ_SHIFT_W+:PK_BQ_SHIFT_W] <= win_bq_shift;
     end
   end
 
@@ -289,6 +294,7 @@ module pk_adapt #(
       .sens_pole  (mon_bank_a[PK_BK_P1*PK_WORD_W+:POLES*PK_WORD_W]),
       .sens_gain  (sens_gain),
       .sens_en    (win_tail_en),
+      .sens_shift (win_bq_shift),
       .sens_state (tail_kept),
       .sens_zero  (sens_zero),
       .sens_rd_tag(upd_tag),
@@ -670,6 +676,7 @@ module pk_adapt #(
       reg [PK_ADAPT_KIND_W-1:0] kind_s0;
       reg [PK_BANK_AW-1:0] idx_s0;
       reg [S_W-1:0] m_s0;
+      reg [PK_BQ_SHIFT_W-1:0] less_s0;
       reg [PK_WORD_W-1:0] base_w_s3;
       reg [X_EXT-1:0] base_x_s3;
       reg en_s4;
@@ -688,6 +695,7 @@ module pk_adapt #(
         kind_s0 = PK_ADAPT_KIND_FFE;
         idx_s0 = {PK_BANK_AW{1'b0}};
         m_s0 = {S_W{1'b0}};
+        less_s0 = {PK_BQ_SHIFT_W{1'b0}};
         value = {PK_SMP_W{1'b0}};
         level = {PK_LEV_W{1'b0}};
         for (issue_slot = 0; issue_slot < SLOTS; issue_slot = issue_slot + 1) begin
@@ -710,6 +718,9 @@ module pk_adapt #(
               PK_ADAPT_KIND_GAIN: begin
                 m_s0 = tail_state_st[upd_tag*TAIL_ST_W+(issue_word-PK_BK_GAIN)*PK_STATE_W+:
                     PK_STATE_W];
+                if (issue_word == PK_BK_GAIN + 2) begin
+                  less_s0 = win_bq_shift_st[upd_tag*PK_BQ_SHIFT_W+:PK_BQ_SHIFT_W];
+                end
               end
               default: begin
                 m_s0 = sens_h[(issue_word-PK_BK_P1)*S_W+:S_W];
@@ -753,6 +764,7 @@ module pk_adapt #(
           .lane_kind_s0  (kind_s0),
           .lane_idx_s0   (idx_s0),
           .lane_m_s0     (m_s0),
+          .lane_less_s0  (less_s0),
           .lane_sh_ffe   (dec_sh_ffe_q),
           .lane_sh_dfe   (dec_sh_dfe_q),
           .lane_sh_gain  (dec_sh_gain_q),

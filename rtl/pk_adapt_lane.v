@@ -7,6 +7,7 @@ module pk_adapt_lane (
     lane_kind_s0,
     lane_idx_s0,
     lane_m_s0,
+    lane_less_s0,
     lane_sh_ffe,
     lane_sh_dfe,
     lane_sh_gain,
@@ -60,6 +61,7 @@ module pk_adapt_lane (
   input wire [PK_ADAPT_KIND_W-1:0] lane_kind_s0;
   input wire [PK_BANK_AW-1:0] lane_idx_s0;
   input wire [M_W-1:0] lane_m_s0;
+  input wire [PK_BQ_SHIFT_W-1:0] lane_less_s0;  // taken off the shift, B for the biquad gain
   input wire [SH_W-1:0] lane_sh_ffe;  // step shifts, read in stage 1
   input wire [SH_W-1:0] lane_sh_dfe;
   input wire [SH_W-1:0] lane_sh_gain;
@@ -94,6 +96,7 @@ module pk_adapt_lane (
   reg [R_W-1:0] lane_r_s2;
   reg [R_W-1:0] lane_r_s3;
   reg [M_W-1:0] lane_m_s1;
+  reg [PK_BQ_SHIFT_W-1:0] lane_less_s1;
 
   always @* begin
     case (lane_kind_s1)
@@ -106,7 +109,7 @@ module pk_adapt_lane (
         lane_sh_s1 = lane_sh_dfe;
       end
       PK_ADAPT_KIND_GAIN: begin
-        lane_r_off_s1 = R_GAIN;
+        lane_r_off_s1 = R_GAIN - {{(R_W - PK_BQ_SHIFT_W) {1'b0}}, lane_less_s1};
         lane_sh_s1 = lane_sh_gain;
       end
       default: begin
@@ -147,6 +150,7 @@ module pk_adapt_lane (
     lane_r_s2    <= {{(R_W - SH_W) {1'b0}}, lane_sh_s1} + lane_r_off_s1;
     lane_r_s3    <= lane_r_s2;
     lane_m_s1    <= lane_m_s0;
+    lane_less_s1 <= lane_less_s0;
   end
 
   // ERROR PRODUCT

@@ -10,6 +10,7 @@ module pk_adapt_sens #(
     sens_pole,
     sens_gain,
     sens_en,
+    sens_shift,
     sens_state,
     sens_zero,
     sens_rd_tag,
@@ -27,7 +28,8 @@ module pk_adapt_sens #(
   localparam integer ACC_W = MP_W + 1;  // -a1 alpha1 - a2 alpha2, exact
   localparam integer SIG_W = MP_W - PK_ADAPT_SENS_RSH + 2;
   localparam integer ALF_W = ACC_W - PK_ADAPT_SENS_RSH + 2;
-  localparam integer H_W = MG_W - PK_ADAPT_GRAD_RSH + 1;
+  localparam integer Y_W = MG_W + PK_BQ_SHIFT_MAX;  // gain times sensitivity, times 2^B
+  localparam integer H_W = Y_W - PK_ADAPT_GRAD_RSH + 1;
   localparam integer ST_W = PK_STATE_W - PK_ADAPT_STATE_RSH;
   localparam integer FACTORS = 4;  // h1, h2, h_a1, h_a2
   localparam integer CNT_W = 4;
@@ -55,6 +57,7 @@ module pk_adapt_sens #(
   input wire [4*P_W-1:0] sens_pole;  // p1, p2, a1, a2 of the window
   input wire [PK_TAILS*G_W-1:0] sens_gain;  // g1, g2, gb datapath values
   input wire [PK_TAILS-1:0] sens_en;
+  input wire [PK_BQ_SHIFT_W-1:0] sens_shift;  // B, alpha is S32F(12 - B)
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PK_TAILS*PK_STATE_W-1:0] sens_state;  // s[k-1], low bits drop in the floor
   /* verilator lint_on UNUSEDSIGNAL */
@@ -81,6 +84,7 @@ module pk_adapt_sens #(
   reg [G_W-1:0] sens_g2_q;
   reg [G_W-1:0] sens_gb_q;
   reg [PK_TAILS-1:0] sens_en_q;
+  reg [PK_BQ_SHIFT_W-1:0] sens_shift_q;
   reg [ST_W-1:0] sens_st1_q;  // floor(s / 2^4)
   reg [ST_W-1:0] sens_st2_q;
   reg [ST_W-1:0] sens_stb_q;
@@ -124,6 +128,7 @@ module pk_adapt_sens #(
       sens_g1_q <= sens_gain[0*G_W+:G_W];
       sens_g2_q <= sens_gain[1*G_W+:G_W];
       sens_gb_q <= sens_gain[2*G_W+:G_W];
+      sens_shift_q <= sens_shift;
       sens_st1_q <= sens_state[0*PK_STATE_W+PK_ADAPT_STATE_RSH+:ST_W];
       sens_st2_q <= sens_state[1*PK_STATE_W+PK_ADAPT_STATE_RSH+:ST_W];
       sens_stb_q <= sens_state[2*PK_STATE_W+PK_ADAPT_STATE_RSH+:ST_W];
@@ -282,14 +287,20 @@ module pk_adapt_sens #(
       .mul_p(sens_mg_s3)
   );
 
-  // h = sat(rnd(g sigma, 17), 32)
+  // h = sat(rnd(g sigma, 17), 32), and sat(rnd(gb alpha 2^B, 17), 32) for the biquad
+  wire sens_h_alpha;
+  wire [PK_BQ_SHIFT_W-1:0] sens_h_lsh;
+  wire [Y_W-1:0] sens_mg_y;
   wire [H_W-1:0] sens_h_sum;
   wire [H_W-S_W:0] sens_h_top;
   wire sens_h_ovf;
   wire [S_W-1:0] sens_h_new;
 
-  assign sens_h_sum = {sens_mg_s3[MG_W-1], sens_mg_s3[MG_W-1:PK_ADAPT_GRAD_RSH]} +
-      {{(H_W - 1) {1'b0}}, sens_mg_s3[PK_ADAPT_GRAD_RSH-1]};
+  assign sens_h_alpha = (sens_cnt_q == T_H_A2 + T_H_LAT) | (sens_cnt_q == T_H_A1 + T_H_LAT);
+  assign sens_h_lsh = sens_h_alpha ? sens_shift_q : {PK_BQ_SHIFT_W{1'b0}};
+  assign sens_mg_y = {{PK_BQ_SHIFT_MAX{sens_mg_s3[MG_W-1]}}, sens_mg_s3} << sens_h_lsh;
+  assign sens_h_sum = {sens_mg_y[Y_W-1], sens_mg_y[Y_W-1:PK_ADAPT_GRAD_RSH]} +
+      {{(H_W - 1) {1'b0}}, sens_mg_y[PK_ADAPT_GRAD_RSH-1]};
   assign sens_h_top = sens_h_sum[H_W-1:S_W-1];
   assign sens_h_ovf = ~(&sens_h_top) & (|sens_h_top);
   assign sens_h_new = sens_h_ovf ? (sens_h_sum[H_W-1] ? S_MIN : S_MAX) : sens_h_sum[S_W-1:0];

@@ -383,6 +383,7 @@ module pk_dfe #(
           .dp_restart    (dp_restart),
           .tail_start    (dfe_pre),
           .tail_input    (dfe_xb),
+          .tail_shift    (cfg_tail[PK_TAIL_BQ_SHIFT_LSB+:PK_BQ_SHIFT_W]),
           .tail_a1       (bank_pole[2*PK_POLE_W+:PK_POLE_W]),
           .tail_a2       (bank_pole[3*PK_POLE_W+:PK_POLE_W]),
           .tail_enable   (cfg_tail[PK_TAIL_TB_EN]),

@@ -5,6 +5,7 @@ module pk_dfe_biquad (
     dp_restart,
     tail_start,
     tail_input,
+    tail_shift,
     tail_a1,
     tail_a2,
     tail_enable,
@@ -25,6 +26,7 @@ module pk_dfe_biquad (
   input wire dp_restart;
   input wire tail_start;  // pre strobe, window cycle 0
   input wire [PK_LEV_W-1:0] tail_input;  // X, window cycle 0
+  input wire [PK_BQ_SHIFT_W-1:0] tail_shift;  // B, window cycle 0
   input wire [PK_POLE_W-1:0] tail_a1;  // window cycles 0 and 1
   input wire [PK_POLE_W-1:0] tail_a2;  // window cycles 2 and 3
   input wire tail_enable;  // window cycle 5
@@ -42,6 +44,8 @@ module pk_dfe_biquad (
   localparam integer ACC_W = PROD_W + 1;  // a1 s[k-1] + a2 s[k-2]
   localparam integer UPD_W = ACC_W + 1;
   localparam integer IN_SH = PK_POLE_F + PK_STATE_F;  // X 2^16 ahead of the rounding shift
+  localparam integer IN_SH_W = 6;
+  localparam [IN_SH_W-1:0] IN_SH_TOP = IN_SH[IN_SH_W-1:0];
   localparam integer NEXT_W = UPD_W - PK_POLE_F;
   localparam [UPD_W-1:0] RND_HALF = {{(UPD_W - 1) {1'b0}}, 1'b1} << (PK_POLE_F - 1);
 
@@ -93,6 +97,7 @@ module pk_dfe_biquad (
 
   reg signed [PP_W-1:0] tail_pp_q;  // the product of the cycle before
   reg [PK_LEV_W-1:0] tail_input_q;
+  reg [PK_BQ_SHIFT_W-1:0] tail_shift_q;  // state S32F(16 - B)
 
   always @(posedge clk) begin
     if (tail_mul_on) begin
@@ -100,6 +105,7 @@ module pk_dfe_biquad (
     end
     if (tail_start) begin
       tail_input_q <= tail_input;
+      tail_shift_q <= tail_shift;
     end
   end
 
@@ -119,13 +125,24 @@ module pk_dfe_biquad (
   end
 
   // STATE UPDATE: NEGATE, ROUND, ADD THE INPUT, SATURATE
-  // X 2^16 sits above the rounded-off bits, so it joins the rounding constant
-  // and the update is one subtract.
-  wire [UPD_W-1:0] tail_offset = {
-    {(UPD_W - IN_SH - PK_LEV_W) {tail_input_q[PK_LEV_W-1]}}, tail_input_q, {IN_SH{1'b0}}
-  } | RND_HALF;
+  // X 2^(16 - B) sits above the rounded-off bits, so it joins the rounding
+  // constant and the update is one subtract. The shifted input is registered
+  // in cycle 1 to keep the shifter out of the update path.
+  wire [UPD_W-1:0] tail_input_ext = {
+    {(UPD_W - PK_LEV_W) {tail_input_q[PK_LEV_W-1]}}, tail_input_q
+  };
+  wire [IN_SH_W-1:0] tail_input_shift =
+      IN_SH_TOP - {{(IN_SH_W - PK_BQ_SHIFT_W) {1'b0}}, tail_shift_q};
+  reg [UPD_W-1:0] tail_offset_q;
+
+  always @(posedge clk) begin
+    if (tail_step_q[AT_A1_LOW]) begin
+      tail_offset_q <= (tail_input_ext << tail_input_shift) | RND_HALF;
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [UPD_W-1:0] tail_update = tail_offset - {tail_acc_q[ACC_W-1], tail_acc_q};
+  wire [UPD_W-1:0] tail_update = tail_offset_q - {tail_acc_q[ACC_W-1], tail_acc_q};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NEXT_W-1:0] tail_next = tail_update[UPD_W-1:PK_POLE_F];
   wire tail_ovf =
@@ -162,6 +179,7 @@ module pk_dfe_biquad (
       .in_enable   (tail_enable),
       .in_ovf      (tail_ovf),
       .in_sat_limit(tail_sat_limit),
+      .in_shift    (tail_shift_q),
       .in_high     (tail_step_q[AT_GAIN_LOW]),
       .in_low      (tail_step_q[AT_OUT]),
       .in_pp       (tail_pp_q),

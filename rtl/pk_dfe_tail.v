@@ -137,6 +137,7 @@ module pk_dfe_tail (
       .in_enable   (tail_enable),
       .in_ovf      (tail_ovf),
       .in_sat_limit(tail_sat_limit),
+      .in_shift    ({PK_BQ_SHIFT_W{1'b0}}),
       .in_high     (tail_step_q[AT_GAIN_LOW]),
       .in_low      (tail_step_q[AT_OUT]),
       .in_pp       (tail_pp_q),

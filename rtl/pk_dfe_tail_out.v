@@ -7,6 +7,7 @@ module pk_dfe_tail_out (
     in_enable,
     in_ovf,
     in_sat_limit,
+    in_shift,
     in_high,
     in_low,
     in_pp,
@@ -22,8 +23,9 @@ module pk_dfe_tail_out (
   localparam integer MUL_B_W = HALF_W + 1;  // signed high half or zero-extended low half
   localparam integer PP_W = PK_POLE_W + MUL_B_W;
   localparam integer OH_W = PK_GAIN_CW + HALF_W;
-  localparam integer OL_HIGH_W = PP_W - HALF_W;
-  localparam integer OSUM_W = OH_W + 2;  // floor(g s / 2^16) + 1, times two
+  localparam integer LSH_W = 5;
+  localparam [LSH_W-1:0] LOW_SH = HALF_W[LSH_W-1:0];
+  localparam integer OSUM_W = OH_W + PK_BQ_SHIFT_MAX + 2;  // floor(g s / 2^(16 - B)) + 1
   localparam integer CNT_W = PK_TAIL_SAT_LIMIT_W;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
 
@@ -35,6 +37,7 @@ module pk_dfe_tail_out (
   input wire in_enable;
   input wire in_ovf;  // the state update saturates
   input wire [CNT_W-1:0] in_sat_limit;
+  input wire [PK_BQ_SHIFT_W-1:0] in_shift;  // B, state S32F(16 - B)
   input wire in_high;  // in_pp holds g s_high
   input wire in_low;  // in_pp holds g s_low
   input wire [PP_W-1:0] in_pp;
@@ -70,9 +73,9 @@ module pk_dfe_tail_out (
   end
 
   // OUTPUT ROUNDING
-  // rnd(g s, 17) is (floor(g s / 2^16) + 1) / 2 rounded down. g s_high sits
-  // 16 bits up, so floor(g s / 2^16) is g s_high plus the upper bits of
-  // g s_low, and the plus one rides in as a carry on an extra low bit.
+  // rnd(g s, 17 - B) is (floor(g s / 2^(16 - B)) + 1) / 2 rounded down. g s_high
+  // sits 16 bits up, so floor(g s / 2^(16 - B)) is g s_high 2^B plus g s_low
+  // shifted down by 16 - B.
   reg [OH_W-1:0] tail_oh_q;  // g s_high
 
   always @(posedge clk) begin
@@ -81,14 +84,18 @@ module pk_dfe_tail_out (
     end
   end
 
+  wire signed [OSUM_W-1:0] tail_oh_ext = {{(OSUM_W - OH_W) {tail_oh_q[OH_W-1]}}, tail_oh_q};
+  wire signed [OSUM_W-1:0] tail_ol_ext = {{(OSUM_W - PP_W) {in_pp[PP_W-1]}}, in_pp};
+  wire [LSH_W-1:0] tail_low_shift = LOW_SH - {{(LSH_W - PK_BQ_SHIFT_W) {1'b0}}, in_shift};
+  wire signed [OSUM_W-1:0] tail_oh_up = tail_oh_ext <<< in_shift;
+  wire signed [OSUM_W-1:0] tail_ol_down = tail_ol_ext >>> tail_low_shift;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [OSUM_W-1:0] tail_osum = {tail_oh_q[OH_W-1], tail_oh_q, 1'b1}
-      + {{(OSUM_W - OL_HIGH_W - 1) {in_pp[PP_W-1]}}, in_pp[PP_W-1:HALF_W], 1'b1};
+  wire [OSUM_W-1:0] tail_osum = tail_oh_up + tail_ol_down + {{(OSUM_W - 1) {1'b0}}, 1'b1};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (in_low) begin
-      out_value <= tail_osum[PK_TAIL_OUT_W+1:2];
+      out_value <= tail_osum[PK_TAIL_OUT_W:1];
     end
   end
 

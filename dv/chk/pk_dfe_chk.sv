@@ -148,7 +148,7 @@ module pk_dfe_chk #(
 
   always_ff @(posedge clk) begin
     longint raw, s, acc, total, pole, coef_a1, coef_a2;
-    int start, level, limit;
+    int start, level, limit, shift;
     bit hit;
     if (!rst_n || dp_restart) begin
       for (int i = 0; i < PK_TAILS; i++) begin
@@ -172,7 +172,8 @@ module pk_dfe_chk #(
         start = int'(cfg_tail[PK_TAIL_N1_LSB+PK_TAIL_N_W*i+:PK_TAIL_N_W]) + 1;
         level = int'($signed(history[tr_sym_fin?start-1 : start]));
         tail_on[i] <= section_on(cfg_tail, i);
-        tail_input[i] <= longint'(level) <<< PK_STATE_F;
+        shift = (i == PK_TAILS - 1) ? int'(cfg_tail[PK_TAIL_BQ_SHIFT_LSB+:PK_BQ_SHIFT_W]) : 0;
+        tail_input[i] <= longint'(level) <<< (PK_STATE_F - shift);
         tail_exp_clear[i] <= 1'b0;
         if (!section_on(cfg_tail, i)) begin
           tail_kept[i] <= 0;
@@ -188,9 +189,10 @@ module pk_dfe_chk #(
             coef_a2 = longint'($signed(bank_pole[3*PK_POLE_W+:PK_POLE_W]));
             acc = -coef_a1 * tail_kept[i] - coef_a2 * tail_older;
           end
-          raw = rnd_by(acc, PK_POLE_F) + (longint'(level) <<< PK_STATE_F);
+          raw = rnd_by(acc, PK_POLE_F) + (longint'(level) <<< (PK_STATE_F - shift));
           s   = sat_to(raw, PK_STATE_W);
-          total += rnd_by(longint'($signed(bank_gain[i*PK_GAIN_CW+:PK_GAIN_CW])) * s, PK_GAIN_CF);
+          total += rnd_by(longint'($signed(bank_gain[i*PK_GAIN_CW+:PK_GAIN_CW])) * s,
+                          PK_GAIN_CF - shift);
           tail_exp[i] <= s;
           hit = 0;
           if (s != raw) begin

@@ -323,6 +323,7 @@ module tb_pk_adapt #(
   int cov_sat_word[4];
   int cov_sat_sig;
   int cov_sat_alpha;
+  int cov_bq_shift;  // biquad factors with an input shift
   int cov_sat_h;
   int cov_sat_evt;
   int cov_root_merge;
@@ -655,8 +656,10 @@ module tb_pk_adapt #(
     longint sig1_prev, sig2_prev, alf1_prev, alf2_prev;
     longint raw, sig1, sig2, alpha;
     bit sat;
+    int shift;
     logic [31:0] tail_cfg;
     tail_cfg = sym_tail_cfg[k];
+    shift = int'(tail_cfg[PK_TAIL_BQ_SHIFT_LSB+:PK_BQ_SHIFT_W]);
     en[0] = tail_cfg[PK_TAIL_T1_EN];
     en[1] = tail_cfg[PK_TAIL_T2_EN];
     en[2] = tail_cfg[PK_TAIL_TB_EN] && BIQUAD_ENABLE != 0;
@@ -728,11 +731,12 @@ module tb_pk_adapt #(
       if (sym_h[k][1] != raw) cov_sat_h++;
     end
     if (en[2]) begin
-      raw = rnd_by(gb * alpha, 17);
+      if (shift != 0) cov_bq_shift++;
+      raw = rnd_by(gb * alpha, 17 - shift);
       sym_h[k][2] = sat_to(raw, 32);
       if (sym_h[k][2] != raw) sat = 1'b1;
       if (sym_h[k][2] != raw) cov_sat_h++;
-      raw = rnd_by(gb * alf1_prev, 17);
+      raw = rnd_by(gb * alf1_prev, 17 - shift);
       sym_h[k][3] = sat_to(raw, 32);
       if (sym_h[k][3] != raw) sat = 1'b1;
       if (sym_h[k][3] != raw) cov_sat_h++;
@@ -817,6 +821,7 @@ module tb_pk_adapt #(
     bit word_sat;
     longint e, value, raw, ext;
     int sh;
+    int shift;
     int n_k;
     logic [31:0] tail_cfg;
     tail_cfg = sym_tail_cfg[k];
@@ -889,7 +894,10 @@ module tb_pk_adapt #(
           end
         end else if (word < PK_BK_P1) begin
           sh = sym_sh[k][2];
-          raw = bank_a[word] + rnd_by(e * sym_s[k][word-PK_BK_GAIN], sh + 1);
+          shift = (word == PK_BK_GAIN + 2) ?
+              int'(sym_tail_cfg[k][PK_TAIL_BQ_SHIFT_LSB+:PK_BQ_SHIFT_W]) : 0;
+          raw = bank_a[word] + rnd_by(e * sym_s[k][word-PK_BK_GAIN] * (longint'(1) <<< shift),
+                                      sh + 1);
           exp_val[word] = sat_to(raw, 24);
           if (exp_val[word] != raw) begin
             word_sat = 1'b1;
@@ -1432,6 +1440,7 @@ module tb_pk_adapt #(
     check_cover("early interpolants", cov_early);
     if (BIQUAD_ENABLE != 0) begin
       check_cover("alpha saturation", cov_sat_alpha);
+      check_cover("biquad factors with an input shift", cov_bq_shift);
       check_cover("repeated root windows", cov_root_merge);
       check_cover("split roots after a repeated root", cov_root_split);
     end

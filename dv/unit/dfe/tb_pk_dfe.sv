@@ -231,6 +231,8 @@ module tb_pk_dfe #(
   int cov_tail_run_broken;  // a run ended below a non-zero limit
   int cov_tail_outside;  // enabled first-order pole with |p| > 1
   int cov_tail_restart_busy;
+  int cov_tail_shift[16];  // biquad updates by input shift
+  int cov_tail_shift_sat;  // biquad saturation with a shift
 
   // ARITHMETIC OF THE SPECIFICATION
   function automatic longint sat_to(longint value, int width);
@@ -308,12 +310,12 @@ module tb_pk_dfe #(
 
   // TAIL MODEL
   // One update per symbol with the window values of its slot:
-  //   s = sat(rnd(p s[k-1], 22) + X 2^16, 32) or sat(rnd(-a1 s[k-1] - a2 s[k-2], 22) + X 2^16, 32)
-  //   o = rnd(g s, 17), T = sum of o
+  //   s = sat(rnd(p s[k-1], 22) + X 2^16, 32) or sat(rnd(-a1 s[k-1] - a2 s[k-2], 22) + X 2^(16 - B), 32)
+  //   o = rnd(g s, 17), for the biquad rnd(g s, 17 - B), T = sum of o
   function automatic void model_tails(int id, longint pre_cycle, bit short_spacing);
     tail_exp_t x;
     longint raw, s, acc, total;
-    int start, level, limit;
+    int start, level, limit, shift;
     bit enabled, hit;
     logic [PK_REG_W-1:0] config_word;
 
@@ -338,6 +340,11 @@ module tb_pk_dfe #(
       cov_tail_start[start-1]++;
       if (short_spacing) cov_tail_short++;
       level = level_at(slot[id].ord - start - 1);
+      shift = 0;
+      if (i == PK_TAILS - 1) begin
+        shift = int'(config_word[PK_TAIL_BQ_SHIFT_LSB+:PK_BQ_SHIFT_W]);
+        cov_tail_shift[shift]++;
+      end
       if (i < PK_TAILS - 1) begin
         acc = pole_of(slot[id].pole, i) * tail_s[i];
         if (pole_of(slot[id].pole, i) > POLE_ONE || pole_of(slot[id].pole, i) < -POLE_ONE) begin
@@ -346,14 +353,15 @@ module tb_pk_dfe #(
       end else begin
         acc = -pole_of(slot[id].pole, 2) * tail_s[i] - pole_of(slot[id].pole, 3) * tail_s_old;
       end
-      raw = rnd_by(acc, PK_POLE_F) + longint'(level) * (longint'(1) <<< PK_STATE_F);
+      raw = rnd_by(acc, PK_POLE_F) + longint'(level) * (longint'(1) <<< (PK_STATE_F - shift));
       s = sat_to(raw, PK_STATE_W);
       x.state[i*PK_STATE_W+:PK_STATE_W] = PK_STATE_W'(s);
-      total += rnd_by(gain_of(slot[id].gain, i) * s, PK_GAIN_CF);
+      total += rnd_by(gain_of(slot[id].gain, i) * s, PK_GAIN_CF - shift);
 
       hit = 0;
       if (s != raw) begin
         x.sat = 1;
+        if (shift != 0) cov_tail_shift_sat++;
         tail_run[i] = (tail_run[i] < 255) ? tail_run[i] + 1 : 255;
         if (limit == 0) cov_tail_sat_watch_off++;
         if (limit != 0 && tail_run[i] >= limit) begin
@@ -625,6 +633,7 @@ module tb_pk_dfe #(
       word[PK_TAIL_TB_EN] = $urandom_range(7) != 0;
     end
     word[PK_TAIL_SAT_LIMIT_LSB+:PK_TAIL_SAT_LIMIT_W] = new_limit(kind);
+    if ($urandom_range(2) != 0) word[PK_TAIL_BQ_SHIFT_LSB+:PK_BQ_SHIFT_W] = 4'($urandom);
     tail_cfg_now = word;
   endfunction
 
@@ -1118,6 +1127,8 @@ module tb_pk_dfe #(
              cov_tail_clear[1], cov_tail_clear[2], cov_tail_clear_first);
     $display("coverage: restarts with tails on %0d, tail checks %0d, decisions %0d",
              cov_tail_restart_busy, n_tail, n_dec);
+    $display("coverage: biquad updates at shifts 0, 1, 15: %0d/%0d/%0d, saturated with a shift %0d",
+             cov_tail_shift[0], cov_tail_shift[1], cov_tail_shift[15], cov_tail_shift_sat);
     require("BLIND symbols", cov_mode[0], 1000);
     require("TRAIN symbols", cov_mode[1], 1000);
     require("DATA symbols", cov_mode[2], 1000);
@@ -1145,6 +1156,11 @@ module tb_pk_dfe #(
     require("section 1 clears", cov_tail_clear[0], 20);
     require("section 2 clears", cov_tail_clear[1], 20);
     if (BIQUAD != 0) require("biquad clears", cov_tail_clear[2], 20);
+    if (BIQUAD != 0) begin
+      for (int b = 0; b < 16; b++)
+      require($sformatf("biquad updates at shift %0d", b), cov_tail_shift[b], 100);
+      require("biquad saturation with a shift", cov_tail_shift_sat, 50);
+    end
     require("clears at limit 1", cov_tail_clear_first, 5);
     require("saturation runs ended below the limit", cov_tail_run_broken, 20);
     require("restarts with tails on", cov_tail_restart_busy, 20);
@@ -1219,6 +1235,8 @@ module tb_pk_dfe #(
     cov_tail_run_broken = 0;
     cov_tail_outside = 0;
     cov_tail_restart_busy = 0;
+    for (int b = 0; b < 16; b++) cov_tail_shift[b] = 0;
+    cov_tail_shift_sat = 0;
     set_phase(0);
     new_bank();
   end

@@ -13,7 +13,7 @@ typedef char pk_check_bank_end[(PK_BK_A2 + 1u == PK_BANK_WORDS) ? 1 : -1];
 
 /* Every field mask sits inside the writable bits of its register */
 typedef char pk_check_tail_fields[((PK_TAIL_CFG_N1_MASK | PK_TAIL_CFG_N2_MASK | PK_TAIL_CFG_NB_MASK |
-                                    PK_TAIL_CFG_T1_EN_MASK | PK_TAIL_CFG_T2_EN_MASK |
+                                    PK_TAIL_CFG_BQ_SHIFT_MASK | PK_TAIL_CFG_T1_EN_MASK | PK_TAIL_CFG_T2_EN_MASK |
                                     PK_TAIL_CFG_TB_EN_MASK | PK_TAIL_CFG_SAT_LIMIT_MASK) ==
                                    PK_TAIL_CFG_MASK) ? 1 : -1];
 typedef char pk_check_gear_fields[((PK_AGC_GEAR_SH0_MASK | PK_AGC_GEAR_SH1_MASK | PK_AGC_GEAR_LEN0_MASK) ==
