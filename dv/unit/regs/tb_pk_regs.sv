@@ -402,7 +402,7 @@ module tb_pk_regs;
     tbl(12'h01C, K_RW, 32'h0000_001F, 0);
     tbl(12'h020, K_RW, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
     tbl(12'h024, K_RW, 32'h0000_FFFF, 32'h0000_FFFF);
-    tbl(12'h028, K_RW, 32'hFF07_0FFF, 0);
+    tbl(12'h028, K_RW, 32'hFF07_FFFF, 0);
     tbl(12'h02C, K_RW, 32'h003F_FFFF, 32'h003F_FC00);
     tbl(12'h030, K_RW, 32'h0000_FFFF, 32'h0000_0800);
     tbl(12'h034, K_RW, 32'hFFFF_03FF, 32'h0040_01C8);
