@@ -833,13 +833,7 @@ SHORT_MARGIN = 3000  # symbols the short convergence run goes on after the float
 FIRST_SAMPLE = 14
 SHORT_CHANNEL = "ch04"
 CONVERGENCE_LIMIT = 150000
-
-# Cold start from a single cursor tap, for the convergence target. The far end trains for
-# BLIND, SYNC and the whole of TRAIN_CFG.MIN.
-COLD = RECOMMENDED.copy(
-    cold=1, agc_gain=0x100, dfe_hold=1, gear_train=1, train_verify=255, train_mismatch=64,
-    freeze_thr=0, agc_target=0x1800, agc_sh0=7, agc_len0=256, agc_len=2048, train_min=0xFFFF,
-    gear_len=(1, 64, 256), gear_ffe=(14, 13, 14, 15), gear_dfe=(14, 11, 12, 13))
+COLD_STARTUP = os.path.join(ADAPT_DIR, "startup_cold.txt")  # start-up of the convergence run
 
 
 def seed_of(name):
@@ -904,18 +898,17 @@ def write_convergence(row):
                   "24 dB from a warm start, lock required within %d symbols." % CONVERGENCE_LIMIT)
 
 
-def write_cold(overrides):
+def write_cold():
     with open(os.path.join(ADAPT_DIR, "convergence.txt")) as handle:
         rows = [line.split() for line in handle if not line.startswith("//") and line.strip()]
     name, sigma = rows[0][0], float(rows[0][1])
-    cfg = COLD
-    for item in overrides:
-        field, _, text = item.partition("=")
-        cfg = cfg.copy(**{field: ast.literal_eval(text)})
+    cfg = read_startup(COLD_STARTUP)
+    if not cfg.cold:
+        print("%s does not hold a cold start" % COLD_STARTUP)
+        return 1
     channel = {ch.name: ch for ch in load_set()}[name]
     conv = run_one((channel, cfg, sigma, PLANS["convergence_cold"]))
     print_row(conv)
-    write_startup(os.path.join(ADAPT_DIR, "startup_cold.txt"), cfg)
     write_convergence(conv)
     return 0
 
@@ -928,8 +921,8 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--write", action="store_true", help="rewrite the case tables")
     parser.add_argument("--write-cold", action="store_true",
-                        help="rewrite only the cold start-up and the convergence table, at the "
-                        "noise of the present convergence table")
+                        help="rewrite only the convergence table, from the cold start-up case "
+                        "at the noise of the present table")
     parser.add_argument("--startup", help="start-up case file to run instead of the recommended "
                         "one (dv/tests/cases/adapt/startup.txt is what the testbench loads)")
     parser.add_argument("--cold", action="store_true",
@@ -945,7 +938,7 @@ def main(argv=None):
                        or args.symbols):
         parser.error("--write runs the whole set at the reference noise")
     if args.write_cold:
-        return write_cold(args.set)
+        return write_cold()
 
     index = read_index()
     sigma_ref = float(index["reference_sigma"])
@@ -985,7 +978,7 @@ def main(argv=None):
                                      sigma_mmse * 1.3, 8)
     for s, snr in trials:
         print("bisection sigma=%.6g snr=%.2f" % (s, snr))
-    conv = run_one((worst, COLD, sigma_24, PLANS["convergence_cold"]))
+    conv = run_one((worst, read_startup(COLD_STARTUP), sigma_24, PLANS["convergence_cold"]))
     print_row(conv)
     plan = dict(PLANS["convergence_short"], fields={"train_min": SHORT_TRAIN_MIN})
     conv_short = run_one((worst, cfg, sigma_24, plan))
@@ -1001,7 +994,6 @@ def main(argv=None):
                   "Converged SNR of the set at sigma %.6g." % sigma)
     write_results(os.path.join(ADAPT_DIR, "accuracy_short.txt"), [short],
                   "Short run for CI at sigma %.6g." % sigma)
-    write_startup(os.path.join(ADAPT_DIR, "startup_cold.txt"), COLD)
     write_convergence(conv)
     write_results(os.path.join(ADAPT_DIR, "convergence_short.txt"), [conv_short],
                   "Short convergence run for CI with TRAIN_CFG.MIN = %d, stopped %d symbols "
