@@ -48,7 +48,8 @@ TOP_TESTS += \
 	adapt_startup:0_0_1:171 tails_fixed:0_0_1:172 tails_fixed:0_0_0:173 adapt_recovery:0_0_1:174 \
 	adapt_project:0_0_1:175 adapt_biquad_merge:0_0_1:176 adapt_impulse_handover:0_0_1:177 \
 	adapt_commit_rollback:0_0_1:178 tail_sat_limit:0_0_1:179 adapt_freeze:0_0_1:180 \
-	adapt_gears:0_0_1:181 adapt_startup:0_0_0:182 adapt_startup_inverted:0_0_1:183
+	adapt_gears:0_0_1:181 adapt_startup:0_0_0:182 adapt_startup_inverted:0_0_1:183 \
+	tail_bq_shift:0_0_1:184
 
 # Long versions, outside the per-landing run
 TOP_LONG_TESTS := \

@@ -127,6 +127,7 @@
     function void tail_symbol(pk_ref_sym s);
       bit [31:0] tc = s.tail_cfg;
       int lim = int'(tc[31:24]);
+      int bq_shift = int'(tc[15:12]);
       longint sum = 0;
       bit sat_any = 0;
       s.tail_sum = 0;
@@ -137,6 +138,7 @@
         longint raw;
         longint sn;
         longint g;
+        int out_shift = (i == 2) ? 17 - bq_shift : 17;
         longint prev = tail_s[i];
         s.ts[i] = 0;
         if (!section_on(tc, i)) begin
@@ -167,7 +169,7 @@
           longint a2 = s.bank[W_A2];
           longint al;
           longint al_s;
-          raw = rnd(-a1 * prev - a2 * tail_s2, 22) + x_in * 65536;
+          raw = rnd(-a1 * prev - a2 * tail_s2, 22) + x_in * (64'sd65536 >>> bq_shift);
           al = rnd(-a1 * alpha1 - a2 * alpha2, 22) - (prev >>> 4);
           al_s = sat(al, 32);
           adapt_sat_flag(s, al, al_s);
@@ -177,7 +179,7 @@
         sn = sat(raw, 32);
         s.ts[i] = sn;
         g = longint'(s.bank[W_G1+i] >>> 6);
-        sum += rnd(g * sn, 17);
+        sum += rnd(g * sn, out_shift);
 
         // gradient factors of this symbol
         if (i < 2) begin
@@ -185,8 +187,8 @@
           s.h[i] = sat(hv, 32);
           adapt_sat_flag(s, hv, s.h[i]);
         end else begin
-          longint h1 = rnd(g * alpha1, 17);
-          longint h2 = rnd(g * alpha2, 17);
+          longint h1 = rnd(g * alpha1, out_shift);
+          longint h2 = rnd(g * alpha2, out_shift);
           s.h[2] = sat(h1, 32);
           s.h[3] = sat(h2, 32);
           adapt_sat_flag(s, h1, s.h[2]);
@@ -337,7 +339,8 @@
       for (int i = 0; i < 3; i++) begin
         if (!section_on(s.tail_cfg, i)) continue;
         if (g_gain) begin
-          s.delta[W_G1+i] = rnd(e * s.ts[i], sh_gain + 1);
+          int b = (i == 2) ? int'(s.tail_cfg[15:12]) : 0;
+          s.delta[W_G1+i] = rnd(e * s.ts[i] * (64'sd1 <<< b), sh_gain + 1);
           s.upd_mask[W_G1+i] = 1;
         end
         if (g_pole) begin

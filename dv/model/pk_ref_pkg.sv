@@ -461,7 +461,7 @@ package pk_ref_pkg;
       add_cfg(R_CURSOR, 0, 32'h1F);
       add_cfg(R_FFE_MASK, 32'hFFFF_FFFF, 32'hFFFF_FFFF);
       add_cfg(R_DFE_MASK, 32'hFFFF, 32'hFFFF);
-      add_cfg(R_TAIL_CFG, 0, 32'hFF07_0FFF);
+      add_cfg(R_TAIL_CFG, 0, 32'hFF07_FFFF);
       add_cfg(R_RMAX, RMAX_HI, 32'h3F_FFFF);
       add_cfg(R_AGC_TARGET, 32'h800, 32'hFFFF);
       add_cfg(R_AGC_GEAR, 32'h0040_01C8, 32'hFFFF_03FF);

@@ -325,6 +325,7 @@ task automatic run_test(input string name);
     "adapt_impulse_handover": test_adapt_impulse_handover();
     "adapt_commit_rollback": test_adapt_commit_rollback();
     "tail_sat_limit": test_tail_sat_limit();
+    "tail_bq_shift": test_tail_bq_shift();
     "adapt_freeze": test_adapt_freeze();
     "adapt_gears": test_adapt_gears();
     default: $fatal(1, "unknown test %s", name);

@@ -13,9 +13,10 @@ localparam bit [2:0] TAILS_ALL = 3'b111;
 
 // FIELD WORDS
 function automatic bit [31:0] tail_word(input int n1, input int n2, input int nb,
-                                        input bit [2:0] enables, input int sat_limit = 0);
-  return 32'(n1 - 1) | (32'(n2 - 1) << 4) | (32'(nb - 1) << 8) | (32'(enables) << 16) |
-      (32'(sat_limit) << 24);
+                                        input bit [2:0] enables, input int sat_limit = 0,
+                                        input int bq_shift = 0);
+  return 32'(n1 - 1) | (32'(n2 - 1) << 4) | (32'(nb - 1) << 8) | (32'(bq_shift) << 12) |
+      (32'(enables) << 16) | (32'(sat_limit) << 24);
 endfunction
 
 function automatic bit [31:0] adapt_word(input bit [7:0] flags, input int gain_start = 0,
@@ -140,6 +141,7 @@ task automatic cold_start(input bit inverted);
   bit gear_early = 0;
   bit [7:0] seen = 0;
   int cursor = plus_int("CURSOR", START_CURSOR);
+  string polarity[2] = '{"true", "inverted"};
   src_init(plus_int("CH", 4), 0.002);
   reset_dut();
   adapt_configure(cursor, AD_FFE | AD_DFE | AD_GAIN | AD_POLE | AD_BLIND | AD_TRACK |
@@ -163,8 +165,8 @@ task automatic cold_start(input bit inverted);
     if (!seen[st]) fail($sformatf("state %0d was never seen on the way to TRAIN", st));
   if (dfe_moved) fail("the DFE moved before TRAIN with DFE_HOLD set");
   if (gear_early) fail("the gear count ran before TRAIN with GEAR_TRAIN set");
-  $display("[tb] TRAIN after %0d decisions, %0d seeds dropped, polarity %s", model.n_dec,
-           model.n_seed_drops, model.sync_inv ? "inverted" : "true");
+  $display("[tb] TRAIN after %0d decisions, %0d seeds dropped, polarity %0s", model.n_dec,
+           model.n_seed_drops, polarity[model.sync_inv]);
   if (inverted && (model.n_seed_drops == 0 || !model.sync_inv))
     fail("the upside-down start did not synchronize with the inverted polarity");
   if (!inverted && model.sync_inv) fail("synchronized with the inverted polarity");
@@ -654,4 +656,70 @@ task automatic test_adapt_gears();
   report_engine();
   if (model.adapt_c < 64 * 5) fail("the last gear was never reached");
   min_decisions = 800;
+endtask
+
+// A double root at 0.998 with no biquad output, at input shifts 0 and 15. Each step of the
+// shift doubles the range of the state and of the pole sensitivities, which at shift 0 saturate
+// on most symbols. The gains and poles then adapt at shift 15.
+task automatic test_tail_bq_shift();
+  bit [31:0] d;
+  real r = 0.998;
+  int shifts[2] = '{0, 15};
+  longint state_sats[2];
+  longint sens_sats[2];
+  int symbols = 1000 * len_scale;
+  tails_link(4, 0.002, TAILS_ALL);
+  start_link(600);
+  expect_lock(1500);
+  for (int p = 0; p < 2; p++) begin
+    longint state_0;
+    longint sens_0;
+
+    // the shift changes only while the biquad is off
+    wr(R_TAIL_CFG, tail_word(16, 16, 16, 3'b011));
+    wait_decisions(2);
+    wr(R_TAIL_CFG, tail_word(16, 16, 16, TAILS_ALL, 0, shifts[p]));
+    qrd(R_TAIL_CFG, d);
+    bank_buf = link_words;
+    bank_buf[W_GB] = 0;
+    bank_buf[W_A1] = -int'(2.0 * r * 4194304.0);
+    bank_buf[W_A2] = int'(r * r * 4194304.0);
+    write_shadow();
+    commit_and_wait(1);
+    state_0 = model.cnt[CNT_SAT_TAIL];
+    sens_0 = model.cnt[CNT_SAT_ADAPT];
+    for (int i = 0; i < symbols / 100; i++) begin
+      wait_decisions(100);
+      qrd(12'(R_CNT + 4 * CNT_SAT_TAIL), d);
+      qrd(12'(R_CNT + 4 * CNT_SAT_ADAPT), d);
+      read_status(d);
+    end
+    state_sats[p] = model.cnt[CNT_SAT_TAIL] - state_0;
+    sens_sats[p] = model.cnt[CNT_SAT_ADAPT] - sens_0;
+    $display("[tb] shift %0d: state saturated in %0d, sensitivities in %0d of %0d symbols",
+             shifts[p], state_sats[p], sens_sats[p], symbols);
+  end
+  if (sens_sats[0] * 10 < symbols)
+    fail("at shift 0 the sensitivities saturated in fewer than 1 symbol in 10");
+  if (sens_sats[1] * 10 > sens_sats[0])
+    fail("shift 15 did not cut the saturations of the sensitivities tenfold");
+  if (state_sats[1] > state_sats[0]) fail("the state saturated more often at shift 15");
+
+  // gain and pole updates at shift 15
+  wr(R_ADAPT_CFG, adapt_word(AD_GAIN | AD_POLE | AD_TRACK));
+  wr(R_GEAR_LEN, 0);
+  wr(R_GEAR_GAIN, gear_word(22, 22, 22, 22));
+  wr(R_GEAR_POLE, gear_word(20, 20, 20, 20));
+  apply_overrides();
+  qwr(R_CTRL, CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
+  for (int i = 0; i < 12 * len_scale; i++) begin
+    wait_decisions(50);
+    read_status(d);
+  end
+  capture_read();
+  read_monitors();
+  report_engine();
+  if (model.n_accept == 0) fail("no proposal was accepted");
+  if (model.bank_a[W_GB] == 0) fail("the biquad gain never moved");
+  min_decisions = 2000;
 endtask
