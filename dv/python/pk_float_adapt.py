@@ -57,6 +57,7 @@ class Startup:
         self.tail_start = (16, 16, 16)
         self.tail_enable = (1, 1, 1)
         self.sat_limit = 0
+        self.bq_shift = 0  # range of the biquad state, which a float model does not need
         self.rmax = 0x3FFC00
 
         # Line conditioner
@@ -138,8 +139,8 @@ class Startup:
     def tail_cfg(self):
         n1, n2, nb = self.tail_start
         e1, e2, eb = self.tail_enable
-        return ((n1 - 1) | ((n2 - 1) << 4) | ((nb - 1) << 8) | (e1 << 16) | (e2 << 17)
-                | (eb << 18) | (self.sat_limit << 24))
+        return ((n1 - 1) | ((n2 - 1) << 4) | ((nb - 1) << 8) | (self.bq_shift << 12)
+                | (e1 << 16) | (e2 << 17) | (eb << 18) | (self.sat_limit << 24))
 
     def adapt_cfg(self):
         f, d, g, p = self.adapt_groups
@@ -217,6 +218,7 @@ class Startup:
         elif name == "TAIL_CFG":
             self.tail_start = (field(0, 4) + 1, field(4, 4) + 1, field(8, 4) + 1)
             self.tail_enable = (field(16, 1), field(17, 1), field(18, 1))
+            self.bq_shift = field(12, 4)
             self.sat_limit = field(24, 8)
         elif name == "RMAX":
             self.rmax = field(0, 22)
