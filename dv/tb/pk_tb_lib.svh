@@ -317,6 +317,7 @@ task automatic run_test(input string name);
     "convergence": test_convergence();
 
     "adapt_startup": test_adapt_startup();
+    "adapt_startup_inverted": test_adapt_startup_inverted();
     "tails_fixed": test_tails_fixed();
     "adapt_recovery": test_adapt_recovery();
     "adapt_project": test_adapt_project();
@@ -324,6 +325,7 @@ task automatic run_test(input string name);
     "adapt_impulse_handover": test_adapt_impulse_handover();
     "adapt_commit_rollback": test_adapt_commit_rollback();
     "tail_sat_limit": test_tail_sat_limit();
+    "tail_bq_shift": test_tail_bq_shift();
     "adapt_freeze": test_adapt_freeze();
     "adapt_gears": test_adapt_gears();
     default: $fatal(1, "unknown test %s", name);
