@@ -168,10 +168,13 @@ says so, and the case is carried in the known issues.
        root at 0.998, inside the default rmax, and the biquad sensitivities
        (S32F12) are pinned at their limit near merged roots above about 0.99.
      - high
-     - Not fixed. Listed in the known issues with the usable range of the
-       biquad. A programmable input shift of the biquad and scaled
-       sensitivities are the proposed fix.
-     - None yet.
+     - A programmable input shift B of the biquad (TAIL_CFG.BQ_SHIFT, 0 to
+       15) moves the binary point of its state and so of its sensitivities
+       down by B bits, and its output, gain update and gradient factors are
+       shifted back. B = 0 is the former arithmetic. Merged roots close to
+       the default rmax still exceed the range of the sensitivities, which
+       the known issues list.
+     - test_dfe and test_adapt (every B, bit-exact), tail_bq_shift.
    * - N5
      - With a2 at its negative bound, the projected a1 magnitude
        R + floor(a2 INV / 2^22) - 2 can be negative, so the retest fails on a
@@ -183,5 +186,7 @@ says so, and the case is carried in the known issues.
      - A projected proposal clears the extra pole bits of every pole, so while
        one pole rides the boundary the others lose their sub-LSB steps.
      - low
-     - Not fixed. Listed in the known issues.
-     - None yet.
+     - A projection clears the extra bits of the poles whose word it changed
+       and leaves those of the other poles.
+     - test_adapt (poles that keep their extra bits through a projection),
+       adapt_project.
