@@ -1063,8 +1063,8 @@ is computed with one bank.
 For symbol k let e be its port error dec_error (S12F8), v_j the interpolant
 n_k - j (S16F10, the window symbol k was computed with), D_j = D(k - j) for
 j = 1..16 (the feedback levels symbol k used), s_i the state s[k] of tail
-section i (S32F16, the value used in o[k]) and g, p, a1, a2 the gains and poles
-of symbol k's window. W is a word of A after boundary k + 1 and sh the step
+section i (in its own format, the value used in o[k]) and g, p, a1, a2 the
+gains and poles of symbol k's window. W is a word of A after boundary k + 1 and sh the step
 shift of its group (see "Gears"). The updates are:
 
     FFE tap j:   W = sat(W - rnd(e * v_j * 2^3, sh), 24)
@@ -1075,7 +1075,7 @@ with B_i = 0 for the first-order sections and B_i = B of symbol k's window for
 the biquad, so that the step of the FFE and gain groups is 2^-sh in the units
 of their coefficients and that of the DFE group is 2^(1 - sh).
 
-Poles follow the gradient through sensitivities (S32F12), which are computed
+Poles follow the gradient through sensitivities, which are computed
 for every symbol whether or not an update is made. For the first-order
 sections (i = 1, 2) and the biquad:
 
