@@ -16,6 +16,28 @@ always @(negedge clk) begin
   end
 end
 
+// Loop trace every tr_trace decisions: MSE, integrator and the sampling phase of the newest
+// interpolant on the far-end clock, in samples from the instants the fixed banks were made for
+int tr_trace_every = 0;
+longint tr_traced_at = 0;
+
+function automatic real tr_phase_error();
+  longint offset = u_src.sample_count() - model.samp_num;
+  real at = real'(model.tr_b_next + offset) + real'(model.tr_mu_next) / 4294967296.0;
+  real far = u_src.origin_point / 16.0 +
+      (at - real'(u_src.origin_index) + u_src.timing_phase) * (1.0 + u_src.timing_ppm * 1e-6);
+  return far - $floor(far + 0.5);
+endfunction
+
+always @(negedge clk) begin
+  if (tr_trace_every > 0 && model.n_dec >= tr_traced_at + tr_trace_every) begin
+    tr_traced_at = model.n_dec;
+    $display("[tb] decision %0d: state %0d, lock %0d, MSE %.3f, integrator %.1f ppm, phase %.3f, slips %0d",
+             model.n_dec, model.seq_state, model.lock, real'(model.mse) / 65536.0,
+             -real'(model.tr_integ) / TrPpmUnits, tr_phase_error(), model.tr_slips);
+  end
+end
+
 function automatic bit [31:0] tr_cfg_word(input int kp, input int ki, input bit en, input int mu0);
   return (32'(mu0 & 255) << 24) | (32'(en) << 16) | (32'(ki & 31) << 8) | 32'(kp & 31);
 endfunction
@@ -24,7 +46,15 @@ task automatic tr_check_build();
   if (TR == 0) $fatal(1, "test %s needs a build with TR_ENABLE = 1", test_name);
 endtask
 
-// Far end at phase and ppm, fixed banks, the loop on from restart
+// FFE and DFE adaptation of the timing tests, ADAPT_CFG as a number (0 keeps the banks fixed).
+// A link that starts at an unknown sampling phase needs its equalizer to follow the loop,
+// because a fixed bank equalizes only near the phase it was computed for.
+function automatic int tr_adapt_cfg();
+  return int'(setting("tr_adapt_cfg", 35));
+endfunction
+
+// Far end at phase and ppm, the loop on from restart, the equalizer from the channel's fixed
+// bank and adapting as tr_adapt_cfg says
 task automatic tr_link(input int channel, input real sigma, input real phase, input real ppm,
                        input int cursor, input int mu0 = 0);
   tr_check_build();
@@ -37,15 +67,65 @@ task automatic tr_link(input int channel, input real sigma, input real phase, in
   mu0 = int'(setting("tr_mu0", mu0));
   sigma = setting("tr_sigma", sigma);
   channel = int'(setting("tr_channel", channel));
+  tr_trace_every = int'(setting("tr_trace", 250));
   src_init(channel, sigma);
   u_src.set_timing(phase, ppm);
   if (EC != 0) u_src.set_echo_level(6.0);
   u_tx.start(9, seed);
   reset_dut();
+  tr_restart_link(cursor, mu0, 1);
+endtask
+
+// Programs the link in restart and releases it: bank of the cursor, loop, gears and adaptation.
+// Software turns the loop on once the sequencer reaches tr_en_state and sets CTRL.ADAPT_EN
+// once it reaches tr_adapt_state (AGC or below means from restart).
+task automatic tr_restart_link(input int cursor, input int mu0, input bit echo_warm);
+  int adapt = tr_adapt_cfg();
+  int en_state = int'(setting("tr_en_state", 3));
+  int adapt_state = int'(setting("tr_adapt_state", 5));
+  int sh_train = int'(setting("tr_gear_train", 12));
+  int sh_track = int'(setting("tr_gear_track", 14));
+  bit [31:0] gears = (32'(sh_track) << 15) | (32'(sh_track) << 10) | (32'(sh_train + 1) << 5) |
+      32'(sh_train);
+  bit [31:0] run = CTRL_RUN;
+  bit [31:0] st;
+  bit loop_on;
+  bit adapt_on;
+  longint stop_at;
   configure_link(cursor, tr_mse_shift);
-  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, tr_en, mu0));
-  if (EC != 0) ec_setup_acquire();
-  start_link(2000);
+  if (setting("tr_train_min", 64) != 64)
+    wr(R_TRAIN_CFG, (32'd16 << 16) | 32'(setting("tr_train_min", 64)));
+  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, (en_state <= SEQ_AGC) ? tr_en : 0, mu0));
+  if (EC != 0 && echo_warm) ec_warm_start();
+  if (adapt != 0) begin
+    wr(R_ADAPT_CFG, 32'(adapt));
+    wr(R_GEAR_FFE, gears);
+    wr(R_GEAR_DFE, gears);
+    wr(R_GEAR_LEN, (32'd4 << 20) | (32'd4 << 10) | 32'd4);
+    if (adapt_state <= SEQ_AGC) run |= 32'd1 << CTRL_ADAPT_EN;
+  end
+  start_link(int'(setting("tr_train", 2000)), run);
+
+  // loop and adaptation on as the sequencer passes their states
+  loop_on = en_state <= SEQ_AGC;
+  adapt_on = adapt == 0 || adapt_state <= SEQ_AGC;
+  stop_at = model.n_dec + 6000;
+  while (!(loop_on && adapt_on) && model.n_dec < stop_at) begin
+    read_status(st);
+    if (!loop_on && int'(st[ST_SEQ+:3]) >= en_state && int'(st[ST_SEQ+:3]) <= SEQ_DATA) begin
+      qwr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, tr_en, mu0));
+      loop_on = 1;
+      $display("[tb] decision %0d: loop on in state %0d", model.n_dec, st[ST_SEQ+:3]);
+    end
+    if (!adapt_on && int'(st[ST_SEQ+:3]) >= adapt_state && int'(st[ST_SEQ+:3]) <= SEQ_DATA)
+    begin
+      run |= 32'd1 << CTRL_ADAPT_EN;
+      qwr(R_CTRL, run);
+      adapt_on = 1;
+      $display("[tb] decision %0d: adaptation on in state %0d", model.n_dec, st[ST_SEQ+:3]);
+    end
+    wait_decisions(1);
+  end
 endtask
 
 // Integrator against the ppm offset of the far end
@@ -124,8 +204,8 @@ task automatic test_tr_slip();
 endtask
 
 // Slips between the cursor and the newest tap with a late cursor: advance 2 at -200 ppm takes
-// the one-sided form, advance 0 at +200 ppm makes data early. The far end swaps its clock offset
-// without a jump in between.
+// the one-sided form, advance 0 at +200 ppm makes data early. The link restarts for the second
+// offset, because a far-end clock never steps by 400 ppm.
 task automatic test_tr_cursor_slips();
   bit [31:0] d;
   int cursor = 24;
@@ -138,21 +218,18 @@ task automatic test_tr_cursor_slips();
   tr_watch_lock = 0;
   tr_check_integrator(-200.0, 40.0);
 
-  // the loop pulls through 400 ppm, then slips the other way
+  // a new link with the far end at +200 ppm slips the other way
   u_src.set_ppm(200.0);
-  wait_decisions(3000);
-  read_status(d);
-  tr_watch_lock = d[ST_LOCK];
+  tr_restart_link(cursor, 0, 0);
+  expect_lock(6000, 0);
+  wait_decisions(100);
+  tr_watch_lock = 1;
   tr_wait_slips(len_scale, 0, 8000 * len_scale);
   tr_watch_lock = 0;
   tr_check_integrator(200.0, 40.0);
 
   // cursor 0, where a zero advance between tap 1 and tap 0 makes tap 1 one-sided
-  wr(R_CTRL, CTRL_HOLD);
-  configure_link(0, tr_mse_shift);
-  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, 1, 0));
-  u_src.set_train_len(2000);
-  release_restart(CTRL_RUN);
+  tr_restart_link(0, 0, 0);
   expect_lock(6000, 0);
   tr_wait_slips(1, 0, 8000 * len_scale);
   read_monitors();
@@ -198,14 +275,7 @@ task automatic test_tr_drift();
   longint c1;
   int cursor = 8;
   tr_link(27, 0.002, 0.2, 200.0, cursor);
-  wr(R_CTRL, CTRL_HOLD);
-  wr(R_ADAPT_CFG, 32'h23);  // FFE, DFE, TRACK
-  wr(R_GEAR_FFE, (32'd14 << 15) | (32'd14 << 10) | (32'd13 << 5) | 32'd12);
-  wr(R_GEAR_DFE, (32'd14 << 15) | (32'd14 << 10) | (32'd13 << 5) | 32'd12);
-  wr(R_GEAR_LEN, (32'd4 << 20) | (32'd4 << 10) | 32'd4);
-  wr(R_TR_CFG, tr_cfg_word(tr_kp, tr_ki, 1, 0));
-  u_src.set_train_len(2000);
-  release_restart(CTRL_RUN | (32'd1 << CTRL_ADAPT_EN));
+  if (tr_adapt_cfg() == 0) fail("tr_drift needs FFE tracking (tr_adapt_cfg)");
   expect_lock(6000, 0);
   wait_decisions(500);
   tr_capture_ffe(first);
