@@ -1173,9 +1173,14 @@ of symbol k:
 
 A group is updated only when its enable in ADAPT_CFG and CTRL.ADAPT_EN are
 set. FFE and DFE taps masked off in symbol k's window and the gain and poles of
-a section disabled in symbol k's window are not updated. With TR_ENABLE = 1 the
-cursor tap c_K is never updated, so the timing loop and not the T/2 FFE sets
-the sampling phase, and the FFE cannot drift against it.
+a section disabled in symbol k's window are not updated.
+
+With TR_ENABLE = 1 the cursor tap c_K and the DFE tap b1 are never updated,
+whatever ADAPT_CFG and the window masks say, and their bank words stay as
+software wrote them. A fixed c_K lets the timing loop and not the T/2 FFE set
+the sampling phase. A fixed b1 leaves the postcursor term of the timing
+detector in place, because an adapted b1 would cancel it and the loop would
+drift with the FFE (see "Loop and adaptation" in the timing recovery section).
 
 A symbol for which at least one word is updated makes a proposal. A symbol
 makes none when no group is updated and in these cases:
