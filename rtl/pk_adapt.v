@@ -545,6 +545,7 @@ module pk_adapt #(
   wire [PK_DFE_TAPS-1:0] upd_dfe_mask;
   wire [PK_TAILS-1:0] upd_tail_en;
   wire [PK_FFE_TAPS-1:0] upd_cursor_hold;
+  wire [PK_DFE_TAPS-1:0] upd_b1_hold;
   wire [PK_BANK_WORDS-1:0] upd_wen;
   wire upd_any;
 
@@ -553,12 +554,14 @@ module pk_adapt #(
   assign upd_tail_en = win_tail_en_st[upd_tag*PK_TAILS+:PK_TAILS];
   assign upd_cursor_hold = (TR_ENABLE != 0) ?
       ({{(PK_FFE_TAPS - 1) {1'b0}}, 1'b1} << cfg_cursor) : {PK_FFE_TAPS{1'b0}};
+  assign upd_b1_hold = (TR_ENABLE != 0) ?
+      {{(PK_DFE_TAPS - 1) {1'b0}}, 1'b1} : {PK_DFE_TAPS{1'b0}};
   assign upd_wen = {
     {2{upd_tail_en[2] & dec_grp_pole_q}},
     upd_tail_en[1] & dec_grp_pole_q,
     upd_tail_en[0] & dec_grp_pole_q,
     upd_tail_en & {PK_TAILS{dec_grp_gain_q}},
-    upd_dfe_mask & {PK_DFE_TAPS{dec_grp_dfe_q}},
+    upd_dfe_mask & ~upd_b1_hold & {PK_DFE_TAPS{dec_grp_dfe_q}},
     upd_ffe_mask & ~upd_cursor_hold & {PK_FFE_TAPS{dec_grp_ffe_q}}
   } & {PK_BANK_WORDS{upd_live_q & ~upd_drop_q & ~dec_frozen_q}};
   assign upd_any = |upd_wen;

@@ -77,6 +77,7 @@ module pk_adapt_chk #(
   logic pole_late;
   logic biquad_write;
   logic cursor_write;
+  logic b1_write;
 
   always_comb begin
     idx_ok = 1'b1;
@@ -84,6 +85,7 @@ module pk_adapt_chk #(
     pole_late = 1'b0;
     biquad_write = 1'b0;
     cursor_write = 1'b0;
+    b1_write = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (adapt_wr_en[lane]) begin
         if (adapt_wr_idx[lane*6+:6] >= PK_BANK_WORDS) idx_ok = 1'b0;
@@ -93,6 +95,7 @@ module pk_adapt_chk #(
           biquad_write = 1'b1;
         end
         if (adapt_wr_idx[lane*6+:6] == 6'(cfg_cursor)) cursor_write = 1'b1;
+        if (adapt_wr_idx[lane*6+:6] == PK_BK_DFE) b1_write = 1'b1;
         for (int other = lane + 1; other < LANES; other++) begin
           if (adapt_wr_en[other] && adapt_wr_idx[other*6+:6] == adapt_wr_idx[lane*6+:6]) begin
             idx_unique = 1'b0;
@@ -140,6 +143,14 @@ module pk_adapt_chk #(
   else begin
     chk_fail_count++;
     $error("cursor tap written with timing recovery built in");
+  end
+
+  a_b1_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_wr_en != '0 && TR_ENABLE != 0 |-> !b1_write)
+  else begin
+    chk_fail_count++;
+    $error("DFE tap b1 written with timing recovery built in");
   end
 
   // PROPOSAL

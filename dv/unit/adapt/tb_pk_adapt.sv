@@ -331,6 +331,7 @@ module tb_pk_adapt #(
   int cov_writes;
   int cov_neg_interp;
   int cov_cursor_hold;
+  int cov_b1_hold;
   int cov_early;
 
   task automatic fail(string what);
@@ -839,7 +840,11 @@ module tb_pk_adapt #(
           cov_cursor_hold++;
         end
       end else if (word < PK_BK_GAIN) begin
-        exp_upd[word] = sym_group[k][1] && sym_dfe_mask[k][word-PK_BK_DFE];
+        exp_upd[word] = sym_group[k][1] && sym_dfe_mask[k][word-PK_BK_DFE] &&
+            !(TR_ENABLE != 0 && word == PK_BK_DFE);
+        if (TR_ENABLE != 0 && word == PK_BK_DFE && sym_group[k][1] && sym_dfe_mask[k][0]) begin
+          cov_b1_hold++;
+        end
       end else if (word < PK_BK_P1) begin
         exp_upd[word] = sym_group[k][2] && en_tail[word-PK_BK_GAIN];
       end else if (word == PK_BK_P1) begin
@@ -1408,8 +1413,8 @@ module tb_pk_adapt #(
     $display("coverage: saturation events %0d, repeated root windows %0d, split after %0d",
              cov_sat_evt, cov_root_merge, cov_root_split);
     $display(
-        "coverage: writes %0d, negative interpolants %0d, cursor holds %0d, restarts mid-update %0d",
-        cov_writes, cov_neg_interp, cov_cursor_hold, cov_restart_mid);
+        "coverage: writes %0d, negative interpolants %0d, cursor holds %0d, b1 holds %0d, restarts mid-update %0d",
+        cov_writes, cov_neg_interp, cov_cursor_hold, cov_b1_hold, cov_restart_mid);
     check_cover("proposals", cov_props);
     check_cover("taken proposals", cov_take);
     check_cover("taken proposals with extra pole bits", cov_take_x);
@@ -1445,6 +1450,7 @@ module tb_pk_adapt #(
       check_cover("split roots after a repeated root", cov_root_split);
     end
     if (TR_ENABLE != 0) check_cover("cursor holds", cov_cursor_hold);
+    if (TR_ENABLE != 0) check_cover("b1 holds", cov_b1_hold);
     if (chk_fails != 0) begin
       n_fail += chk_fails;
       $display("checker failures: %0d", chk_fails);
