@@ -331,6 +331,7 @@
       end
       for (int j = 1; j <= 16; j++) begin
         if (!g_dfe || !s.dfe_mask[j-1]) continue;
+        if (tr_enable != 0 && j == 1) continue;
         s.delta[W_DFE+j-1] = rnd(e * dget(s.k - j) * 16384, sh_dfe);
         s.upd_mask[W_DFE+j-1] = 1;
       end
