@@ -5,7 +5,7 @@ import sys
 
 # Reads the stock flow's statistics and metrics and fails on a missing,
 # unparsed or failing figure.
-# Usage: report.py synth|pnr REPORT_DIR LOG_DIR
+# Usage: report.py synth|pnr REPORT_DIR LOG_DIR, or report.py sta REPORT_DIR STA_LOG
 
 STAGES = {
     "synth": ("3_5_place_dp.json", "detailedplace"),
@@ -61,9 +61,56 @@ def route_drc(log_dir):
     return count
 
 
+SLACK_KINDS = ["all", "reg2reg", "in2reg", "reg2out", "in2out"]
+
+
+def sta_slacks(path):
+    if not os.path.exists(path):
+        fail("missing " + path)
+    slacks = {}
+    for line in open(path):
+        if not line.startswith("SLACK "):
+            continue
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == "none" and fields[1] in SLACK_KINDS:
+            slacks[fields[1]] = None
+            continue
+        if len(fields) != 5 or fields[1] not in SLACK_KINDS:
+            fail("unparsed line in %s: %s" % (path, line.strip()))
+        try:
+            slacks[fields[1]] = (float(fields[2]), fields[3], fields[4])
+        except ValueError:
+            fail("unparsed line in %s: %s" % (path, line.strip()))
+    for kind in SLACK_KINDS:
+        if kind not in slacks:
+            fail("no %s slack in %s" % (kind, path))
+    if slacks["all"] is None:
+        fail("no timed path in " + path)
+    return slacks
+
+
+def report_sta(report_dir, sta_log):
+    cells, flops = cell_counts(report_dir)
+    slacks = sta_slacks(sta_log)
+    print("after synthesis: %d cells, %d flops" % (cells, flops))
+    print("setup slack at WC before placement, no wires:")
+    for kind in SLACK_KINDS:
+        if slacks[kind] is None:
+            print("  %-8s no path" % kind)
+        else:
+            print("  %-8s %8.1f ps  %s -> %s" % ((kind,) + slacks[kind]))
+    if slacks["all"][0] < 0:
+        print("FAIL negative slack")
+        sys.exit(1)
+    print("PASS")
+    sys.exit(0)
+
+
 def main():
+    if len(sys.argv) == 4 and sys.argv[1] == "sta":
+        report_sta(sys.argv[2], sys.argv[3])
     if len(sys.argv) != 4 or sys.argv[1] not in STAGES:
-        fail("usage: report.py synth|pnr REPORT_DIR LOG_DIR")
+        fail("usage: report.py synth|pnr REPORT_DIR LOG_DIR, or report.py sta REPORT_DIR STA_LOG")
     step, report_dir, log_dir = sys.argv[1:]
     cells, flops = cell_counts(report_dir)
     name, stage = STAGES[step]

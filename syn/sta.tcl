@@ -1,0 +1,43 @@
+# Setup timing of the synthesized netlist at the slow corner, before placement.
+set libs $::env(STA_LIBS)
+set netlist $::env(STA_NETLIST)
+set top $::env(STA_TOP)
+set sdc $::env(STA_SDC)
+
+foreach lib $libs {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design $top
+read_sdc $sdc
+
+# The reset is one unbuffered net until placement, so only data pins are timed.
+set sta_recovery_removal_checks_enabled 0
+
+proc path_line {label path_end} {
+  if {$path_end eq ""} {
+    puts "$label none"
+    return
+  }
+  set slack [format %.1f [get_property $path_end slack]]
+  set from [get_full_name [get_property $path_end startpoint]]
+  set to [get_full_name [get_property $path_end endpoint]]
+  puts "$label $slack $from $to"
+}
+
+# SUMMARY
+path_line "SLACK all" [lindex [find_timing_paths -path_delay max] 0]
+path_line "SLACK reg2reg" [lindex [find_timing_paths -path_delay max \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]
+path_line "SLACK in2reg" [lindex [find_timing_paths -path_delay max \
+  -from [all_inputs -no_clocks] -to [all_registers -data_pins]] 0]
+path_line "SLACK reg2out" [lindex [find_timing_paths -path_delay max \
+  -from [all_registers -clock_pins] -to [all_outputs]] 0]
+path_line "SLACK in2out" [lindex [find_timing_paths -path_delay max \
+  -from [all_inputs -no_clocks] -to [all_outputs]] 0]
+report_tns -digits 1
+
+# DETAIL
+report_checks -path_delay max -fields {fanout} -digits 1
+report_checks -path_delay max -group_path_count 100 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -format end -digits 1
