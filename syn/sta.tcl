@@ -11,8 +11,13 @@ read_verilog $netlist
 link_design $top
 read_sdc $sdc
 
-# The reset is one unbuffered net until placement, so only data pins are timed.
+# The reset is one unbuffered net until placement, so only data pins are timed
+# and paths from the reset synchronizer are left to the placed design.
 set sta_recovery_removal_checks_enabled 0
+set reset_cells [get_cells -quiet {u_rst_sync.*}]
+if {[llength $reset_cells] > 0} {
+  set_false_path -from $reset_cells
+}
 
 proc path_line {label path_end} {
   if {$path_end eq ""} {
