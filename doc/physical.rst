@@ -19,6 +19,7 @@ OpenROAD-flow-scripts.
    make synth                          # whole block, build 1_1_1
    make synth SYN_BUILD=0_0_1          # another build, as EC_TR_BIQUAD
    make synth SYN_TOP=pk_adapt         # one unit as the top
+   make synth_sta SYN_TOP=pk_adapt     # synthesis and OpenSTA only
    make pnr                            # the full flow to a routed block
 
 make synth runs the flow's synthesis and placement steps and reads timing
@@ -29,10 +30,21 @@ resizing gates against it, so make synth runs that step with a setup margin
 that switches its timing repair off. make pnr runs the flow with its own
 defaults.
 
+make synth_sta stops after synthesis and times the netlist with OpenSTA
+(syn/sta.tcl) at the slow corner, with an ideal clock and no wires. Only data
+pins are timed, and paths that start at the reset synchronizer are left out,
+because that net is not buffered yet. It is the quick read of a unit, and it
+takes minutes where placement takes an hour for the whole block. Its figures
+are optimistic by the wire delay, which took up to about 400 ps from the
+worst path of the units we placed (see below).
+
 syn/report.py reads the flow's statistics and metrics files. It prints cells
 and flops after synthesis and the worst setup and hold slack of the two
 corners, and fails when a file or a figure is missing or not numeric, when a
-slack is negative, or (for pnr) when the router reports a DRC violation.
+slack is negative, or (for pnr) when the router reports a DRC violation. For
+make synth_sta it reads the OpenSTA log instead and prints the worst setup
+slack of each path class (flop to flop, port to flop, flop to port and port to
+port).
 
 Constraints
 -----------
@@ -86,27 +98,162 @@ syn/constraint.sdc holds the constraints, in ps and fF.
 Results
 -------
 
+Whole block
+~~~~~~~~~~~
+
 The whole block in build 1_1_1 went through the synthesis step of ``make
-synth``:
+synth`` from the RTL of commit d823b53. We timed its netlist with syn/sta.tcl,
+the script of make synth_sta.
 
 .. list-table::
    :header-rows: 1
 
-   * - target
-     - build
-     - cells after synthesis
+   * - figure
+     - value
+   * - cells after synthesis
+     - 272,542
+   * - flops
+     - 26,895
+   * - worst setup slack, WC, no wires
+     - 360 ps, port to port (paddr to prdata, the APB read mux)
+   * - worst flop-to-flop slack
+     - 1001 ps (pole projection in the monitor, mon_a2_s2 to mon_qpart_lo_s3)
+   * - worst port-to-flop slack
+     - 976 ps (paddr to the echo store read register)
+   * - worst flop-to-port slack
+     - 1477 ps (rmax register to prdata)
+
+No path fails before placement. An earlier build of the block synthesized to
+251,297 cells and 25,190 flops, which is about twice the 80,000 to 120,000
+cells and 12,000 flops of the plan. The largest units are the monitor with
+its four banks, the adaptation engine and the echo canceller.
+
+Units before placement
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every large unit went through ``make synth_sta SYN_TOP=<unit>`` in build
+1_1_1, from the RTL of commit b2b8dac. Slack is the worst setup slack at WC
+without wires. A unit port is budgeted as in the constraints above, so a
+port-to-flop path has 70 % of the cycle and a feedthrough 40 %.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
      - flops
-   * - make synth
-     - 1_1_1
-     - 251,297
-     - 25,190
+     - worst slack
+     - worst path
+     - flop to flop
+   * - pk_mon
+     - 82,203
+     - 9,263
+     - 593 ps
+     - dp_restart to mon_a_reload (feedthrough)
+     - 1364 ps
+   * - pk_adapt
+     - 43,126
+     - 3,298
+     - 871 ps
+     - dp_restart to adapt_wr_en (feedthrough)
+     - 1200 ps
+   * - pk_ec
+     - 39,575
+     - 4,083
+     - 1070 ps
+     - in_sample to ec_resid
+     - 1700 ps
+   * - pk_ffe
+     - 32,541
+     - 1,874
+     - 1006 ps
+     - dp_restart to ffe_sat_evt (feedthrough)
+     - 1803 ps
+   * - pk_dfe
+     - 29,196
+     - 1,986
+     - 652 ps
+     - dp_restart to the biquad product register
+     - 1416 ps
+   * - pk_tr
+     - 21,552
+     - 1,810
+     - 464 ps
+     - dp_restart to the Farrow final product
+     - 1251 ps
+   * - pk_regs
+     - 16,958
+     - 2,298
+     - 593 ps
+     - pwdata to regs_rmax (feedthrough)
+     - 2398 ps
+   * - pk_lc
+     - 4,419
+     - 299
+     - 949 ps
+     - ec_resid to the AGC product
+     - 1752 ps
+   * - pk_seq
+     - 4,327
+     - 255
+     - 98 ps
+     - regs_restart to seq_restart_pulse_next (feedthrough)
+     - 1569 ps
+   * - pk_seq_strobe
+     - 195
+     - 48
+     - 1025 ps
+     - dp_restart to seq_tx_wdog_next (feedthrough)
+     - 2637 ps
 
-This is about twice the 80,000 to 120,000 cells and 12,000 flops of the plan.
-The largest units are the adaptation engine, the echo canceller with its
-192-word store, the DFE with its tail sections and the bank manager with its
-four banks.
+The thinnest unit path is the restart feedthrough of pk_seq. It runs from
+regs_restart through the state select and the budget comparison to
+seq_restart_pulse_next, and it meets the 40 % feedthrough budget with about
+100 ps to spare. In the block regs_restart is a flop of pk_regs, and the path
+does not show among the worst hundred.
 
-The placement step of that run had not finished when these notes were
-written, so the block has no timing figure yet, and neither ``make pnr`` nor a
-unit-by-unit layout has been run. Past 40,000 cells layout has to run unit by
-unit (``SYN_TOP``), from the same configuration and constraints.
+Placed units
+~~~~~~~~~~~~
+
+Three units went through ``make synth SYN_TOP=<unit>`` (synthesis and
+placement) in build 1_1_1, from the RTL of commit b2b8dac. Slack is the worst
+of the WC and BC corners after detailed placement, with wires estimated from
+the placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - setup slack
+     - hold slack
+     - setup slack before placement
+     - worst path after placement
+   * - pk_tr
+     - 211 ps
+     - 33 ps
+     - 464 ps
+     - lc_valid to the Farrow final product
+   * - pk_dfe
+     - 270 ps
+     - 38 ps
+     - 652 ps
+     - dp_restart to the first-order tail product register
+   * - pk_seq
+     - 92 ps
+     - 28 ps
+     - 98 ps
+     - regs_restart to seq_restart_pulse_next
+
+Not measured
+~~~~~~~~~~~~
+
+* Placement of the whole block. Its figures are added here when the run of
+  ``make synth`` reaches them.
+* Placement of pk_mon, pk_adapt, pk_ec, pk_ffe, pk_regs and pk_lc, so their
+  slack after wires is not known. Every one of them has at least 590 ps before
+  wires, more than the 250 to 390 ps that wires took from pk_tr and pk_dfe.
+* Builds other than 1_1_1, and the bypass registers and the reset
+  synchronizer on their own.
+* Clock tree, routing and ``make pnr``, so there is no routed slack, no hold
+  figure with a real clock tree and no DRC count.
+* Recovery and removal of the reset, which need the buffered reset tree.
