@@ -212,6 +212,48 @@ seq_restart_pulse_next, and it meets the 40 % feedthrough budget with about
 100 ps to spare. In the block regs_restart is a flop of pk_regs, and the path
 does not show among the worst hundred.
 
+The units that changed since were run again from the RTL of commit 8b3c97e
+(the biquad input shift, the S24F23 echo store and the sequencer changes),
+with the same flow and syn/sta.tcl.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+     - worst slack
+     - worst path
+     - flop to flop
+   * - pk_ec
+     - 54,642
+     - 5,691
+     - 1160 ps
+     - tx_valid to the echo store read register
+     - 1747 ps
+   * - pk_adapt
+     - 44,959
+     - 3,441
+     - 803 ps
+     - dp_restart to adapt_wr_en (feedthrough)
+     - 1149 ps
+   * - pk_dfe
+     - 30,024
+     - 2,098
+     - 579 ps
+     - dp_restart to the biquad product register
+     - 1354 ps
+   * - pk_seq
+     - 4,519
+     - 267
+     - 196 ps
+     - regs_restart to seq_restart_pulse_next (feedthrough)
+     - 1625 ps
+
+The new logic of the biquad input shift is not near the limit. The worst path
+into the tail output register (shifted product sum) has 1407 ps and the worst
+into the gradient factor store (shift, rounding and overflow check) 1432 ps.
+
 Placed units
 ~~~~~~~~~~~~
 
