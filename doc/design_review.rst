@@ -7,8 +7,11 @@ was shown with a concrete failing case, together with the change we made and
 the test or run that covers it. Rows S1 to S6 come from a second reading of the
 plan and the requirements. Rows N1 to N6 come from a review of the tail
 sections, adaptation, proposals, echo canceller and timing recovery sections
-of the specification, made the same way before those units were merged. Where the covering test does not exist yet, the row
-says so, and the case is carried in the known issues.
+of the specification, made the same way before those units were merged. Rows
+T1 and T2 were found later, in a reading of the echo canceller against the
+requirements and in top-level runs of timing recovery. Where the covering test
+does not exist yet, the row says so, and the case is carried in the known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -190,3 +193,24 @@ says so, and the case is carried in the known issues.
        and leaves those of the other poles.
      - test_adapt (poles that keep their extra bits through a projection),
        adapt_project.
+   * - T1
+     - The canceller moved every tap by sgn(r) sgn(t) times its step
+       (sign-sign LMS), where the requirements ask for sign-error LMS. Under
+       double talk the tap noise of sign-sign is about 1.2 dB higher at the
+       same convergence speed.
+     - medium
+     - Each tap moves by sgn(r) t times its step, the level applied by shift
+       and add in the cycle that reads the row. The echo gears are two shifts
+       finer.
+     - test_ec, ec_converge, ec_window, ec_tx_faults, ec_reset.
+   * - T2
+     - With TR_ENABLE = 1 an adapted DFE tap b1 cancels the postcursor that
+       the Mueller-Muller detector measures, so the loop and the FFE drift
+       together (about 4 samples in 6,000 decisions on ch04 with a phase
+       offset of 0.45 sample), and a start-up phase step winds the loop
+       integrator up to its clamp.
+     - high
+     - b1 is held like the cursor tap with TR_ENABLE = 1, and software starts
+       the loop with KI = 31 until SYNC ("Loop and adaptation").
+     - test_adapt (b1 holds), tr_acquire_phase. The runs at -200 ppm and the
+       slip runs still fail (see the known issues).

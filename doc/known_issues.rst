@@ -10,78 +10,92 @@ fail it.
 Failing tests
 -------------
 
-In the last run of ``bash .ci/run`` every unit test, the short accuracy and
-convergence runs and 40 of the 58 top-level runs passed, and all thirty mutants
-were killed. Every decision, soft value and error of the 18 failing runs
-matches the reference model. They are:
+Seven top-level runs of timing recovery fail, all at plus or minus 200 ppm or
+in the echo build at the margin of lock. Every decision, soft value and error
+of these runs matches the reference model, and the latency checker sees the
+same constant as in every other run. They fail on the tests' own lock and
+integrator checks:
 
-* ec_converge (1_0_1 and 1_1_1), ec_tx_faults and ec_reset. The link does not
-  get past TRAIN with the canceller adapting, because of the coefficient
-  precision below. Model and RTL agree.
-* ec_window. One read of CNT_SAT_LC differs by one from the model, where a
-  sample saturation and a symbol saturation fall in the same cycle and the
-  register is compared within the 8-cycle window at an intermediate count.
-* tr_acquire_phase, tr_acquire_slow, tr_slip and tr_cursor_slips (0_1_1), and
-  tr_acquire_fast, tr_acquire_slow, tr_slip, tr_cursor_slips and tr_drift
-  (1_1_1). The loop does not acquire or hold lock in these cases, with fixed
-  banks or with the echo canceller built in. Model and RTL agree, including
-  over slips of both kinds, one-sided interpolants and slips 64 interpolants
-  apart. tr_acquire_fast and tr_drift pass on 0_1_1.
-* adapt_recovery and adapt_commit_rollback. The tests' own checks of the
-  rejection, the rollback within 4 symbols and the commit pass, but the runs
-  end with fewer than the 1,000 decisions the tests require (975 and 591), so
-  the lock return after recovery is not shown.
-* tail_sat_limit. EVENT.SAT is set in the RTL in a cycle where the model does
-  not show it yet, on the read that follows the first tail saturation.
-* adapt_project. Model and RTL agree, but on this channel step the pole never
-  reaches rmax, so no proposal is projected and the boundary-riding case is
-  not exercised.
+* tr_acquire_slow (0_1_1 and 1_1_1). At -200 ppm the link locks and loses lock
+  again by decision 850, and the loop integrator ends at -113 ppm (0_1_1) and
+  -99 ppm (1_1_1). Once the FFE adapts it absorbs part of the phase error, and
+  the integrator moves only with what is left. The loop does not hold the far
+  end's frequency by the end of SYNC, which "Loop and adaptation" in the
+  specification asks for.
+* tr_slip (0_1_1 and 1_1_1). Lock drops once (cycle 56,132 on 0_1_1, 49,076
+  on 1_1_1). On 1_1_1 the run also ends with 1,812 of the 2,000 decisions the
+  test requires.
+* tr_cursor_slips (0_1_1 and 1_1_1). Lock is lost, the integrator does not
+  stay within 40 ppm of the offset at -200 and +200 ppm, and with cursor 0 the
+  link does not lock.
+* tr_acquire_fast (1_1_1). It passed with the former sign-sign canceller
+  update and fails with the sign-error update. Lock is lost near decision 2,000
+  with the MSE at 0.21 to 0.24 against THR_LOCK_OFF of 0.25, with or without
+  the KI hold and with the echo tracking gear at 13 or 15. It passes on 0_1_1.
+
+The traces of the lock drops show a common pattern that is not yet explained.
+After lock the MSE rises from about 0.1 to 0.25 for some 100 decisions during
+runs of equal training symbols, with an error offset of +0.4 to +0.9 LU. It
+also appears with fixed equalizer banks and with the loop integrator off, so
+the long-tail sections or the baseline-wander correction are the suspects, not
+the loop.
+
+The long runs of ``make test_top_long`` (outside CI) were run in part:
+
+* ec_converge (1_0_1, seed 171) fails. Under double talk from the first symbol
+  the canceller misadjustment levels off at -23.0 dB from decision 58,000 on
+  (-22.5 dB with the former sign-sign update), and the hand-over needs about
+  -30 dB, so the link stays in TRAIN. Model and RTL agree. Raising the last
+  step shift did not move the floor, so tap noise is not the cause. The part of
+  the channel's echo path beyond the 96 taps has not been checked.
+* ec_tx_faults (1_0_1, seed 173) passed on the sign-sign build and has not
+  been run with the sign-error update. tr_acquire_fast (0_1_1, seed 182)
+  passed. tr_drift (0_1_1, seed 186) kept the FFE tap centroid between 9.137
+  and 9.156 taps and the cursor word fixed over 101,000 decisions and 79 slips,
+  but was stopped before its verdict. The other long runs were not run.
 
 Missed or unmeasured targets
 ----------------------------
 
-* Convergence from a single cursor tap. The blind two-level start does not
-  open the eye of the long channels of the set: on ch33 the raw two-level
-  decisions are 26 % wrong and the DFE locks into a self-sustaining error
-  sequence. The convergence and accuracy runs therefore use a warm start, in
-  which software loads the FFE and DFE words and AGC gain of the channel's
-  fixed-coefficient case before restart ends. A real receiver would need its
-  own channel estimate for that. The short benign channel ch04 does start from
-  one cursor tap. The convergence target is counted as missed from a cold
-  start.
-* Accuracy over the 40-channel set (``make accuracy``, about 70 minutes on two
-  jobs) has not been run. Only the short run on ch04 (``make test``) is
-  measured.
+* Echo canceller convergence from reset under double talk, followed by the
+  start-up to lock, is not shown. ec_converge in CI lets the far end stay
+  silent for 3,000 decisions before it starts, and the long run under double
+  talk throughout does not lock (above).
+* Timing recovery acquisition from plus and minus 200 ppm, and a slip at full
+  ppm with no lock drop, are not shown (the failing runs above). Acquisition
+  from a phase offset (tr_acquire_phase) and from +200 ppm in build 0_1_1
+  (tr_acquire_fast) pass.
 * Coverage (90 % of lines and branches), the SymbiYosys proofs and the place
   and route run (``make pnr``) have not been run.
-* Timing of the whole block. ``make synth`` has synthesized build 1_1_1
-  (251,297 cells, 25,190 flops, about twice the plan), but its placement step,
-  which gives the timing figure, had not finished. Layout has not been run.
+* Timing of the placed block. ``make synth_sta`` times the synthesized netlist
+  of build 1_1_1 at the slow corner with no failing path, but the placement
+  step of ``make synth``, which gives the figure with wires and buffered
+  resets, had not finished (see the physical design notes).
 
-Design limits found by review
------------------------------
+Design limits
+-------------
 
-* The biquad state (S32F16) saturates on 20 % of symbols with a double root at
-  0.998 and the biquad sensitivities (S32F12) sit at their limit near merged
-  roots above about 0.99, although both are inside the default rmax
-  (design review N4). The biquad is usable for double roots up to about 0.99.
-  A programmable input shift of the biquad, with the gain shifted back, and
-  scaled sensitivities would remove the limit.
-* A projected proposal clears the extra pole bits of all four poles, not only
-  of the projected one, so while one pole rides the boundary the others lose
-  their sub-LSB steps (design review N6).
-* SYNC accepts a seed of fifteen zeros, which is a fixed point of the PRBS
-  generator. A receiver whose decisions are stuck negative then verifies the
-  seed, trains on a constant reference and can lock on garbage. Seeding should
-  restart on an all-zero seed.
-* The echo coefficients are S16F15 and every update moves all 96 taps of a
-  phase by at least one LSB. Under double talk this leaves about 0.03 rms of
-  residual echo noise against a far end of about 0.1 rms, so the echo builds
-  do not get past TRAIN with adaptation on. Extra fraction bits in the store,
-  with the estimate using the upper 16 bits, are the proposed fix.
-* The Mueller-Muller detector works on z after the DFE. Acquisition from a
-  large phase offset with fixed banks runs the loop to its integrator clamp,
-  and no loop shifts were found that acquire every case of the timing tests.
+* The cold start reaches lock on ch33 within the 150,000 symbols of the
+  target, but after the first lock the MSE stays near the lock thresholds
+  (21.19 dB against about 24 dB after a warm start at the same noise), so lock
+  drops and returns. The float64 model shows 11 lock drops by symbol 100,000
+  and 32 by 150,000, and 362 symbol errors in the 10,000-symbol window. The far
+  end must send the PRBS for about 76,000 symbols. The cold start is measured
+  in RTL on ch33 (seeds 133 and 134) and ch04 only.
+* The biquad input shift TAIL_CFG.BQ_SHIFT (0 to 15) extends the range of the
+  biquad state and sensitivities (design review N4). In tail_bq_shift (double
+  root 0.998, zero gain) the sensitivities saturate on 871 of 1,000 symbols at
+  a shift of 0 and on none at 15. A bit-exact run of the recursions on random
+  PAM-8 decisions still saturates on about 70 % of symbols at a double root of
+  0.999 with a shift of 15, so merged roots between about 0.998 and the default
+  rmax (1 - 2^-12) remain beyond the range of the sensitivities.
+* With TR_ENABLE = 1 the cursor FFE tap and the DFE tap b1 are never adapted,
+  and software starts the loop with TR_CFG.KI = 31 until SYNC. Both are needed
+  to keep the loop and the FFE from drifting together ("Loop and adaptation"
+  in the specification). The timing tests keep the whole DFE fixed.
+* A one-tap start with a looser PRBS mismatch limit (TRAIN_CFG.MISMATCH of 96)
+  can synchronize to the wrong shift of the PRBS, so the limit must stay near
+  the value the specification gives.
 
 Verification gaps
 -----------------
@@ -93,10 +107,8 @@ Verification gaps
 * The exact cycle of an rmax change, of an automatic restart and of the AGC
   freeze on the sample that enters DATA or FAIL is checked only coarsely at the
   top level.
-* CI takes far longer than the ten minutes it aims at. The five top-level
-  builds of the testbench each need about 5 GB in Verilator and several
-  minutes of C++ compilation, so they are generated one at a time and compiled
-  side by side, and the thirty mutants each rebuild a unit testbench.
+* The mutant rows of logic added after the draw (M32 to M34, M40, M41, M50 to
+  M54) were chosen by hand on that logic, not drawn by ``dv/mutants/draw.sh``.
 
 Design notes for review
 -----------------------
@@ -104,11 +116,11 @@ Design notes for review
 * The reset synchronizer has no test-mode bypass, so scan cannot control the
   asynchronous resets.
 * The FFE interpolant buffer (64 x 16 bits) and the echo coefficient store
-  (192 x 16 bits) are flop arrays behind their wrappers. The FFE buffer needs
+  (192 x 24 bits) are flop arrays behind their wrappers. The FFE buffer needs
   four reads per cycle and the echo store six reads and six writes, and the
   echo store is cleared by reset, which a RAM would need a clearing sweep for.
 * The SystemVerilog checkers see the shared constants at compilation-unit scope
   through ``pk_unit.vh``. The RTL includes them inside each module.
-* The block is about twice the size the plan expected (see the timing item
-  above). The adaptation engine, the echo canceller and the four banks of the
-  monitor are the largest parts.
+* The block is over twice the size the plan expected (272,542 cells and 26,895
+  flops after synthesis of build 1_1_1). The adaptation engine, the echo
+  canceller and the four banks of the monitor are the largest parts.

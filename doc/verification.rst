@@ -299,9 +299,10 @@ noise for a given seed, echo off, phase 0, no ppm offset). The SNR is
      - at least 36 channels within 0.5 dB of the float model and every run
        bit-exact against the reference model
    * - ``make convergence``
-     - the worst channel at the noise level where the float model reaches
-       24 dB, until lock or 150,000 symbols after reset, then on to symbol
-       34,000
+     - the worst channel (ch33) at the noise level where the float model
+       reaches 24 dB from a warm start, from a cold start until lock or
+       150,000 symbols after reset, then on to symbol 100,000 with the SNR
+       over symbols 90,000 to 100,000
      - lock (MSE below THR_LOCK_ON in DATA) within 150,000 symbols of reset,
        bit-exact
    * - test_accuracy_short (CI)
@@ -339,14 +340,15 @@ float model on every run, and it locked on the same symbol:
      - 16,979 (16,987 after reset), 23.92 dB
      - 16,979, 23.99 dB
 
-The start-up is a warm start. Software loads the FFE and DFE words and the AGC
-gain of the channel's stored fixed-coefficient case, clears the tail gains and
-sets the starting poles below. We do not start from a single cursor tap,
-because the two-level decision-directed BLIND state does not open the eye of
-the long channels from there. On ch33 the raw two-level decisions are 26 %
-wrong, and every step size and freeze threshold we tried ended in a
-self-sustaining DFE sequence, usually the all-zero PRBS seed, which SYNC then
-accepts.
+The accuracy runs and the short convergence run use a warm start. Software
+loads the FFE and DFE words and the AGC gain of the channel's stored
+fixed-coefficient case, clears the tail gains and sets the starting poles
+below (``dv/tests/cases/adapt/startup.txt``). ``make convergence`` starts cold
+from a single cursor tap and the reset AGC gain, with the settings of
+``dv/tests/cases/adapt/startup_cold.txt`` and the procedure of "Start-up" in
+the interface specification: the DFE held in BLIND and SYNC, an AGC target
+above the two-level amplitude, a small gear-0 FFE step and a long TRAIN. The
+float64 model follows the same start-up in both cases. The warm settings are:
 
 .. list-table::
    :header-rows: 1
@@ -444,6 +446,13 @@ the pole gears keep a factor of two from that.
    * - adapt_freeze, adapt_gears
      - impulse bursts against FREEZE.THR and FREEZE.HOLD, and short gear tables
        with a gear of zero length, with every group adapting
+   * - adapt_startup_inverted
+     - a cold start with the cursor tap upside down, so the first PRBS seed
+       is dropped, SYNC locks on the inverted polarity and TRAIN turns the
+       tap over
+   * - tail_bq_shift
+     - a biquad with a double root at 0.998 and no output, at biquad input
+       shifts 0 and 15, then the gains and poles adapting at shift 15
 
 Mutants
 -------
@@ -456,13 +465,16 @@ draws lines of a unit's RTL with ``shuf`` on a fixed seed, and
 copy of the tree and runs the row's test. A build error or a time-out is
 counted as not run, never as a kill.
 
-Each of the ten units has three of the thirty rows, fifteen in control logic
-and fifteen in data paths. The rows of the tail sections (M20 to M22),
+The draw gave each of the ten units three rows, fifteen in control logic and
+fifteen in data paths. The rows of the tail sections (M20 to M22),
 adaptation engine (M23 to M25), timing recovery (M26 to M28) and echo
 canceller (M29 to M31) were drawn when each unit's own test first passed. One
 register row (M09, an ``always @(*)`` sensitivity list) left the table because
 it did not build, and the tail rows were drawn again after the sections moved
-to a shared multiplier, because their old lines were gone.
+to a shared multiplier, because their old lines were gone. The later rows
+were chosen by hand on logic added after the draw: the PRBS mismatch limit,
+polarity swap and zero seed (M32 to M34), the sign-error step of the canceller
+(M40, M41), the biquad input shift (M50 to M53) and the hold of b1 (M54).
 
 Results
 -------

@@ -36,8 +36,8 @@ APB4 ◄─► pk_regs (shadow bank S) ◄─► pk_mon (banks A, P, C, G) ─�
 - 32-tap T/2 FFE on four time-shared multipliers, taps addressed by
   interpolant number.
 - 16-tap DFE that closes its loop on a PAM-8 level select and one add, two
-  first-order IIR tail sections and a biquad (`BIQUAD_ENABLE`), each on one
-  shared multiplier.
+  first-order IIR tail sections and a biquad (`BIQUAD_ENABLE`) with a
+  programmable input shift, each on one shared multiplier.
 - Adaptation engine with LMS of the FFE, DFE and tail gains, pole LMS through
   sensitivity recursions with 8 extra pole bits, gears, freeze, and a fixed
   per-symbol schedule on six update lanes.
@@ -45,9 +45,11 @@ APB4 ◄─► pk_regs (shadow bank S) ◄─► pk_mon (banks A, P, C, G) ─�
   integer region test of every proposal before it can reach the loop,
   projection or rejection, APB commit and capture at symbol boundaries,
   snapshots and rollback.
-- Sequencer from AGC through blind start, PRBS synchronization and training to
-  data, with budgets in clock cycles, MSE and SNR estimation, lock with
-  hysteresis and masked sticky alarm causes.
+- Sequencer from AGC through blind start, PRBS synchronization that tolerates
+  a programmed number of failed predictions and either polarity, and training
+  to data, with budgets in clock cycles, MSE and SNR estimation, lock with
+  hysteresis and masked sticky alarm causes. The block starts cold from a
+  single cursor tap.
 - APB4 slave with zero wait states, the register map of the specification and
   a C header in `sw/include/pk_dfe_regs.h`. The decision ports, lock and alarm
   come straight from flops.
@@ -75,9 +77,10 @@ what does not work yet.
 ## Running
 
 The test command is `make lint elab test mutants`. `.ci/run` installs SciPy
-with pip and runs these targets in that order on every core of the machine.
-They need Verilator 5.052, slang, Yosys with read_slang, GNU make, flock, gcc
-and Python 3 with NumPy and SciPy.
+with pip and ccache with apt, and runs these targets in one make on every core
+of the machine, the five top-level builds first. They need Verilator 5.052,
+slang, Yosys with read_slang, GNU make, flock, gcc and Python 3 with NumPy and
+SciPy. Without ccache the builds run uncached.
 
 | target | what it does |
 |---|---|
@@ -88,6 +91,7 @@ and Python 3 with NumPy and SciPy.
 | `make accuracy`, `make convergence` | the full target runs against the float64 tables, outside CI |
 | `make test_top_long` | the long echo and timing runs, outside CI |
 | `make synth`, `make pnr` | the stock OpenROAD flow on ASAP7 (see `doc/physical.rst`) |
+| `make synth_sta` | the flow's synthesis and an OpenSTA check of the netlist at the slow corner, before placement |
 | `make cases`, `make float_tables` | regenerate the channel set, coefficient banks and float64 tables |
 
 ## Measured results
@@ -99,16 +103,17 @@ release. A requirement without a figure here was not measured (see
 | figure | measured | requirement | target |
 |---|---|---|---|
 | latency, every decision of every top-level run | 48 + 16 K cycles after the cursor basepoint in all five builds, including runs with slips | at most 48 + 16 K, one constant | `make test` (test_top) |
-| decisions, soft values and errors against the reference model | 40 of 58 top-level runs pass; the 18 failing runs are listed in `doc/known_issues.rst` | bit-exact | `make test` (test_top) |
+| decisions, soft values and errors against the reference model | every decision of the 60 top-level runs bit-exact; 53 runs pass, the 7 failing timing recovery runs fail on their own lock and integrator checks and are listed in `doc/known_issues.rst` | bit-exact | `make test` (test_top) |
 | accuracy, short run on ch04 | 31.05 dB against 30.96 dB for the float64 model, bit-exact | within 0.5 dB on 36 of 40 channels | `make test` (test_accuracy_short) |
-| accuracy over the 40-channel set | not run | within 0.5 dB on 36 of 40 channels | `make accuracy` |
+| accuracy over the 40-channel set | 40 of 40 channels within 0.5 dB (largest difference 0.12 dB, ch08), every run bit-exact | within 0.5 dB on 36 of 40 channels | `make accuracy` |
 | convergence, short run on ch33 from a warm start | lock at symbol 4,691, as the float64 model | | `make test` (test_convergence_short) |
-| convergence on ch33 at the noise where the float64 model reaches 24 dB | lock at symbol 16,987 after reset from a warm start (float64 model 16,979), SNR 23.92 dB, bit-exact; from a single cursor tap the long channels do not converge | within 150,000 symbols from reset | `make convergence` |
-| unit tests | FFE 1,301; DFE and tails 44,025 per build; adaptation 264,097, 257,509 and 262,009; echo canceller 1,088,707 and 39; timing recovery 16; line conditioner 487,997; monitor 52; registers 22 per build; sequencer 14,552,306 checks; 0 failed | | `make test` |
-| mutants | 30 of 30 killed (15 in control logic, 15 in data paths), none waived | 30 drawn, at most 2 waived | `make mutants` |
-| size after synthesis, build 1_1_1 | 251,297 cells, 25,190 flops | | `make synth` |
-| setup and hold slack | not measured, the placement step had not finished | no negative slack | `make synth` |
-| CI run (`bash .ci/run`) on a clean clone on this 8-core machine while other work ran | 37 minutes wall-clock, 187 CPU minutes, most of it the C++ compilation of the five top-level builds | aims at 10 minutes | `.ci/run` |
+| convergence on ch33 at the noise where the float64 model reaches 24 dB, from a cold start (one cursor tap, reset AGC gain) | lock at symbol 75,161 (75,169 after reset), float64 model 76,060; SNR 21.19 dB over symbols 90,000 to 100,000 (float64 20.94 dB); bit-exact | within 150,000 symbols from reset | `make convergence` |
+| unit tests | FFE 1,301; DFE and tails 44,119 per build; adaptation 257,432, 259,879 and 249,166; echo canceller 1,082,498 and 42; timing recovery 16; line conditioner 487,997; monitor 52; registers 22 per build; sequencer 15,339,110; channel model 4,921 checks; 0 failed | | `make test` |
+| mutants | 40 of 40 killed (20 in control logic, 20 in data paths), none waived | 30 drawn, at most 2 waived | `make mutants` |
+| size after synthesis, build 1_1_1 | 272,542 cells, 26,895 flops | | `make synth` |
+| setup slack at the slow corner before placement, build 1_1_1 | no failing path, worst 360 ps (APB read data), 1,001 ps flop to flop | no negative slack | `make synth_sta` |
+| setup and hold slack after placement | not measured, the placement step had not finished | no negative slack | `make synth` |
+| CI run (`bash .ci/run`) on a clean clone on this 8-core machine while four accuracy runs and other work shared it | 22 minutes wall-clock, 82 CPU minutes | aims at 10 minutes | `.ci/run` |
 
 ## Documents
 
