@@ -480,7 +480,7 @@ Results
 -------
 
 The last run of ``bash .ci/run`` on a clean clone passed lint and elab on the
-five builds and every test target, and killed all thirty mutants:
+five builds and every test target, and killed all forty mutants:
 
 .. list-table::
    :header-rows: 1
@@ -490,11 +490,11 @@ five builds and every test target, and killed all thirty mutants:
    * - test_ffe
      - 1301 passed, 0 failed
    * - test_dfe
-     - 44025 passed, 0 failed in each biquad build
+     - 44119 passed, 0 failed in each biquad build
    * - test_adapt
-     - 264097, 257509 and 262009 passed, 0 failed
+     - 257432, 259879 and 249166 passed, 0 failed
    * - test_ec
-     - 1088707 and 39 passed, 0 failed
+     - 1082498 and 42 passed, 0 failed
    * - test_tr
      - 16 passed, 0 failed
    * - test_lc
@@ -504,15 +504,15 @@ five builds and every test target, and killed all thirty mutants:
    * - test_regs
      - 22 passed, 0 failed in each of the three builds
    * - test_seq
-     - 14552306 passed, 0 failed
+     - 15339110 passed, 0 failed
    * - channel_test
      - 4921 passed, 0 failed
    * - test_accuracy_short, test_convergence_short
      - passed
    * - test_top
-     - 40 passed, 0 failed, 18 known failures (see the known issues)
+     - 53 passed, 0 failed, 7 known failures (see the known issues)
    * - mutants
-     - 30 of 30 killed
+     - 40 of 40 killed
 
 The counts are those the testbenches print, so a unit test that checks every
 cycle counts far more than one that checks every transaction.
@@ -520,5 +520,5 @@ cycle counts far more than one that checks every transaction.
 Not run yet
 -----------
 
-* The full accuracy run over the 40 channels (``make accuracy``).
 * Coverage and the SymbiYosys proofs.
+* Most of the long runs of ``make test_top_long`` (see the known issues).
