@@ -35,7 +35,7 @@ make synth_sta stops after synthesis and times the netlist with OpenSTA
 pins are timed, and paths that start at the reset synchronizer are left out,
 because that net is not buffered yet. It is the quick read of a unit, and it
 takes minutes where placement takes an hour for the whole block. Its figures
-are optimistic by the wire delay, which took up to about 400 ps from the
+are optimistic by the wire delay, which took up to about 500 ps from the
 worst path of the units we placed (see below).
 
 syn/report.py reads the flow's statistics and metrics files. It prints cells
@@ -257,7 +257,7 @@ into the gradient factor store (shift, rounding and overflow check) 1432 ps.
 Placed units
 ~~~~~~~~~~~~
 
-Three units went through ``make synth SYN_TOP=<unit>`` (synthesis and
+Four units went through ``make synth SYN_TOP=<unit>`` (synthesis and
 placement) in build 1_1_1, from the RTL of commit b2b8dac. Slack is the worst
 of the WC and BC corners after detailed placement, with wires estimated from
 the placement.
@@ -285,15 +285,26 @@ the placement.
      - 28 ps
      - 98 ps
      - regs_restart to seq_restart_pulse_next
+   * - pk_mon
+     - 102 ps
+     - 27 ps
+     - 593 ps
+     - dp_restart to mon_capture_bank (feedthrough)
+
+The worst path of pk_mon is the capture select. dp_restart enters a select
+that drives all 1,320 bits of the capture bank, and placement buffers it in a
+chain of six buffers (about 780 ps). In the block dp_restart comes from flops
+instead of a port with 900 ps of input delay, so the path has more room there.
+Flop to flop, pk_mon has 1026 ps after placement.
 
 Not measured
 ~~~~~~~~~~~~
 
 * Placement of the whole block. Its figures are added here when the run of
   ``make synth`` reaches them.
-* Placement of pk_mon, pk_adapt, pk_ec, pk_ffe, pk_regs and pk_lc, so their
-  slack after wires is not known. Every one of them has at least 590 ps before
-  wires, more than the 250 to 390 ps that wires took from pk_tr and pk_dfe.
+* Placement of pk_adapt, pk_ec, pk_ffe, pk_regs and pk_lc, so their slack
+  after wires is not known. Every one of them has at least 590 ps before wires.
+  Placement took 250 to 490 ps from the worst path of pk_tr, pk_dfe and pk_mon.
 * Builds other than 1_1_1, and the bypass registers and the reset
   synchronizer on their own.
 * Clock tree, routing and ``make pnr``, so there is no routed slack, no hold
