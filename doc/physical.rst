@@ -11,7 +11,7 @@ Running
 -------
 
 syn/config.mk and syn/constraint.sdc are the whole flow configuration, and
-syn/synth.mk gives the two targets. The flow needs FLOW_HOME to point at
+syn/synth.mk gives the targets. The flow needs FLOW_HOME to point at
 OpenROAD-flow-scripts.
 
 .. code-block:: sh
