@@ -111,7 +111,7 @@ not measured (see `doc/known_issues.rst`).
 | unit tests | FFE 1,301; DFE and tails 44,119 per build; adaptation 257,432, 259,879 and 249,166; echo canceller 1,082,498 and 42; timing recovery 16; line conditioner 487,997; monitor 52; registers 22 per build; sequencer 15,339,110; channel model 4,921 checks; 0 failed | | `make test` |
 | mutants | 40 of 40 killed (20 in control logic, 20 in data paths), none waived | 30 drawn, at most 2 waived | `make mutants` |
 | size after synthesis, build 1_1_1, RTL before the sign-error canceller update and the biquad input shift | 272,542 cells, 26,895 flops | | `make synth` |
-| setup slack at the slow corner before placement, same netlist | no failing path; worst slack 360 ps (APB read data), 1,001 ps flop to flop; every unit of the released RTL also meets 3.0 ns on its own (see `doc/physical.rst`) | no negative slack | `make synth_sta` |
+| setup slack at the slow corner before placement, same netlist | no failing path; worst slack 360 ps (APB read data), 1,001 ps flop to flop; the units synthesized on their own from later RTL also meet 3.0 ns (see `doc/physical.rst`) | no negative slack | `make synth_sta` |
 | setup and hold slack after placement | not measured, the placement step had not finished | no negative slack | `make synth` |
 | CI run (`bash .ci/run`) on a clean clone on this 8-core machine while four accuracy runs and other work shared it | 22 minutes wall-clock, 82 CPU minutes | aims at 10 minutes | `.ci/run` |
 
