@@ -18,10 +18,16 @@ integrator checks:
 
 * tr_acquire_slow (0_1_1 and 1_1_1). At -200 ppm the link locks and loses lock
   again by decision 850, and the loop integrator ends at -113 ppm (0_1_1) and
-  -99 ppm (1_1_1). Once the FFE adapts it absorbs part of the phase error, and
-  the integrator moves only with what is left. The loop does not hold the far
-  end's frequency by the end of SYNC, which "Loop and adaptation" in the
-  specification asks for.
+  -99 ppm (1_1_1). The test follows the start-up of "Loop and adaptation" (KI
+  of 31 until SYNC, then 19, and no FFE update before TRAIN), but the rule
+  there that the loop holds the far end's frequency by the end of SYNC cannot
+  be met with it. SYNC lasts about 31 decisions (at most about 270), while the
+  integrator's time constant at KP 10 and KI 19 is 512 decisions, so it reaches
+  about 6 ppm by the end of SYNC. Once the FFE adapts it absorbs part of the
+  phase error, and the integrator moves only with what is left. Holding the
+  FFE fixed until DATA let the integrator pass -200 ppm but overshoot to
+  -346 ppm. The loop start-up needs a faster acquisition gear or a longer
+  frequency phase before TRAIN.
 * tr_slip (0_1_1 and 1_1_1). Lock drops once (cycle 56,132 on 0_1_1, 49,076
   on 1_1_1). On 1_1_1 the run also ends with 1,812 of the 2,000 decisions the
   test requires.
@@ -45,9 +51,16 @@ The long runs of ``make test_top_long`` (outside CI) were run in part:
 * ec_converge (1_0_1, seed 171) fails. Under double talk from the first symbol
   the canceller misadjustment levels off at -23.0 dB from decision 58,000 on
   (-22.5 dB with the former sign-sign update), and the hand-over needs about
-  -30 dB, so the link stays in TRAIN. Model and RTL agree. Raising the last
-  step shift did not move the floor, so tap noise is not the cause. The part of
-  the channel's echo path beyond the 96 taps has not been checked.
+  -30 dB, so the link stays in TRAIN. Model and RTL agree. The span is not the
+  limit: the echo beyond the 96 taps is 62 to 65 dB below the echo. The cause
+  is the sign of the raw residual while the far end sends the two-level
+  training. On one T/2 phase its eye is open (only 1 sample in 10,000 lies
+  within 0.02 of zero), so the far end alone decides the sign of the residual
+  and the update barely pulls toward the echo path, whatever the step. A
+  float64 sign-error model of the same set-up levels off at -22.7 dB, and at
+  -33 dB with a Gaussian or PAM-8 far end of equal power. A silent lead-in, as
+  the CI run uses, reaches -42 dB. Taking the sign from the equalizer error, or
+  training in PAM-8, would remove the floor.
 * ec_tx_faults (1_0_1, seed 173) passed on the sign-sign build and has not
   been run with the sign-error update. tr_acquire_fast (0_1_1, seed 182)
   passed. tr_drift (0_1_1, seed 186) kept the FFE tap centroid between 9.137
