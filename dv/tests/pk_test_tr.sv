@@ -77,7 +77,8 @@ task automatic tr_link(input int channel, input real sigma, input real phase, in
   tr_restart_link(cursor, mu0, 1);
 endtask
 
-// Programs the link in restart and releases it: bank of the cursor, loop, gears and adaptation.
+// Programs the link in restart and releases it: bank of the cursor, tails, loop, gears and
+// adaptation.
 // Software turns the loop on once the sequencer reaches tr_en_state, sets CTRL.ADAPT_EN once
 // it reaches tr_adapt_state, and holds KI at 31 until tr_ki_state (AGC or below means from
 // restart). With the integrator held, the proportional path takes the start-up phase step in
@@ -99,6 +100,10 @@ task automatic tr_restart_link(input int cursor, input int mu0, input bit echo_w
   bit ki_on = ki_state <= SEQ_AGC;
   longint stop_at;
   configure_link(cursor, tr_mse_shift);
+
+  // The coefficient cases were designed with all three tail sections from N = 16. Without them
+  // the slow BLW correction alone meets the long tails, and the error drifts with the symbol mean.
+  wr(R_TAIL_CFG, tail_word(16, 16, 16, 3'(int'(setting("tr_tails", 7)))));
   if (setting("tr_train_min", 64) != 64)
     wr(R_TRAIN_CFG, (32'd16 << 16) | 32'(setting("tr_train_min", 64)));
   wr(R_TR_CFG, tr_cfg_word(tr_kp, ki_on ? tr_ki : 31, loop_on ? tr_en : 0, mu0));
