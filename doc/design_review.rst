@@ -212,5 +212,5 @@ issues.
      - high
      - b1 is held like the cursor tap with TR_ENABLE = 1, and software starts
        the loop with KI = 31 until SYNC ("Loop and adaptation").
-     - test_adapt (b1 holds), tr_acquire_phase. The runs at -200 ppm and the
-       slip runs still fail (see the known issues).
+     - test_adapt (b1 holds), tr_acquire_phase. The runs at -200 ppm and
+       tr_cursor_slips still fail (see the known issues).

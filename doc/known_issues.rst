@@ -10,41 +10,35 @@ fail it.
 Failing tests
 -------------
 
-Seven top-level runs of timing recovery fail, all at plus or minus 200 ppm or
-in the echo build at the margin of lock. Every decision, soft value and error
-of these runs matches the reference model, and the latency checker sees the
-same constant as in every other run. They fail on the tests' own lock and
-integrator checks:
+Four top-level runs of timing recovery fail, all at -200 ppm or with slips
+at plus and minus 200 ppm. Every decision, soft value and error of these runs
+matches the reference model, and the latency checker sees the same constant
+as in every other run. They fail on the tests' own lock and integrator checks,
+because the loop pulls in too slowly at 200 ppm:
 
-* tr_acquire_slow (0_1_1 and 1_1_1). At -200 ppm the link locks and loses lock
-  again by decision 850, and the loop integrator ends at -113 ppm (0_1_1) and
-  -99 ppm (1_1_1). The test follows the start-up of "Loop and adaptation" (KI
-  of 31 until SYNC, then 19, and no FFE update before TRAIN), but the rule
-  there that the loop holds the far end's frequency by the end of SYNC cannot
-  be met with it. SYNC lasts about 31 decisions (at most about 270), while the
-  integrator's time constant at KP 10 and KI 19 is 512 decisions, so it reaches
-  about 6 ppm by the end of SYNC. Once the FFE adapts it absorbs part of the
-  phase error, and the integrator moves only with what is left. Holding the
-  FFE fixed until DATA let the integrator pass -200 ppm but overshoot to
-  -346 ppm. The loop start-up needs a faster acquisition gear or a longer
-  frequency phase before TRAIN.
-* tr_slip (0_1_1 and 1_1_1). Lock drops once (cycle 56,132 on 0_1_1, 49,076
-  on 1_1_1). On 1_1_1 the run also ends with 1,812 of the 2,000 decisions the
-  test requires.
-* tr_cursor_slips (0_1_1 and 1_1_1). Lock is lost, the integrator does not
-  stay within 40 ppm of the offset at -200 and +200 ppm, and with cursor 0 the
-  link does not lock.
-* tr_acquire_fast (1_1_1). It passed with the former sign-sign canceller
-  update and fails with the sign-error update. Lock is lost near decision 2,000
-  with the MSE at 0.21 to 0.24 against THR_LOCK_OFF of 0.25, with or without
-  the KI hold and with the echo tracking gear at 13 or 15. It passes on 0_1_1.
+* tr_acquire_slow (0_1_1 and 1_1_1). At -200 ppm the link locks early
+  (decision 451 on 0_1_1) while the loop integrator has reached only about
+  -40 ppm, and the integrator then moves with a time constant of about 512
+  decisions (KP 10, KI 19), so it stands at -64.7 ppm when the test checks it.
+  The test follows the start-up of "Loop and adaptation" (KI of 31 until SYNC,
+  then 19, and no FFE update before TRAIN), but the rule there that the loop
+  holds the far end's frequency by the end of SYNC cannot be met with it,
+  because SYNC lasts about 31 decisions (at most about 270). Once the FFE
+  adapts it absorbs part of the phase error, and the integrator moves only
+  with what is left. A KI of 17 made tr_slip fail, and holding the FFE fixed
+  until DATA took the integrator to -186 ppm but lost lock at decision 2,392.
+  The loop start-up needs a faster acquisition gear or a longer frequency
+  phase before TRAIN.
+* tr_cursor_slips (0_1_1 and 1_1_1). At -200 ppm the phase error grows to
+  about 0.15 sample while the integrator crawls, and lock drops (cycle 34,948
+  on 1_1_1). With cursor 0 the link does not get past SYNC.
 
-The traces of the lock drops show a common pattern that is not yet explained.
-After lock the MSE rises from about 0.1 to 0.25 for some 100 decisions during
-runs of equal training symbols, with an error offset of +0.4 to +0.9 LU. It
-also appears with fixed equalizer banks and with the loop integrator off, so
-the long-tail sections or the baseline-wander correction are the suspects, not
-the loop.
+An error offset after lock that came with runs of equal training symbols, and
+dropped lock in tr_slip and tr_acquire_fast, was the test set-up. The timing
+tests left the long-tail sections off while the fixed banks were designed
+with them, so the baseline-wander correction alone met the channel's long
+tails and transformer high-pass. The tests now enable the three sections from
+N = 16, and tr_slip (both builds) and tr_acquire_fast on 1_1_1 pass.
 
 The long runs of ``make test_top_long`` (outside CI) were run in part:
 
@@ -74,10 +68,11 @@ Missed or unmeasured targets
   start-up to lock, is not shown. ec_converge in CI lets the far end stay
   silent for 3,000 decisions before it starts, and the long run under double
   talk throughout does not lock (above).
-* Timing recovery acquisition from plus and minus 200 ppm, and a slip at full
-  ppm with no lock drop, are not shown (the failing runs above). Acquisition
-  from a phase offset (tr_acquire_phase) and from +200 ppm in build 0_1_1
-  (tr_acquire_fast) pass.
+* Timing recovery acquisition from -200 ppm, and the slips between the cursor
+  and the newest tap at 200 ppm, are not shown (the failing runs above).
+  Acquisition from a phase offset (tr_acquire_phase, build 0_1_1), from
+  +200 ppm (tr_acquire_fast) and slips at full ppm with the tail sections on
+  (tr_slip) pass, the last two in both timing builds.
 * Coverage (90 % of lines and branches), the SymbiYosys proofs and the place
   and route run (``make pnr``) have not been run.
 * Timing of the placed block. ``make synth_sta`` times the synthesized netlist

@@ -108,7 +108,8 @@ tracking in DATA (``tr_adapt_cfg``). The cursor tap and the DFE stay fixed,
 because the loop needs b1 fixed as well as c_K. The loop and the adaptation
 are on from restart release, and KI is held at 31 until the sequencer reaches
 SYNC (``tr_ki_state``), so the start-up phase step does not wind the
-integrator up. Software can also turn the loop and the adaptation on by
+integrator up. The timing tests enable the three tail sections from N = 16
+(``tr_tails``), as the coefficient cases were designed. Software can also turn the loop and the adaptation on by
 sequencer state (``tr_en_state``, ``tr_adapt_state``). Every ``tr_trace`` decisions the timing
 tests print the MSE, the integrator and the sampling phase of the newest
 interpolant against the instants the fixed bank was made for.
@@ -510,7 +511,7 @@ five builds and every test target, and killed all forty mutants:
    * - test_accuracy_short, test_convergence_short
      - passed
    * - test_top
-     - 53 passed, 0 failed, 7 known failures (see the known issues)
+     - 56 passed, 0 failed, 4 known failures (see the known issues)
    * - mutants
      - 40 of 40 killed
 

@@ -103,7 +103,7 @@ not measured (see `doc/known_issues.rst`).
 | figure | measured | requirement | target |
 |---|---|---|---|
 | latency, every decision of every top-level run | 48 + 16 K cycles after the cursor basepoint in all five builds, including runs with slips | at most 48 + 16 K, one constant | `make test` (test_top) |
-| decisions, soft values and errors against the reference model | every decision of the 60 top-level runs bit-exact; 53 runs pass, the 7 failing timing recovery runs fail on their own lock and integrator checks and are listed in `doc/known_issues.rst` | bit-exact | `make test` (test_top) |
+| decisions, soft values and errors against the reference model | every decision of the 60 top-level runs bit-exact; 56 runs pass, the 4 failing timing recovery runs fail on their own lock and integrator checks and are listed in `doc/known_issues.rst` | bit-exact | `make test` (test_top) |
 | accuracy, short run on ch04 | 31.05 dB against 30.96 dB for the float64 model, bit-exact | within 0.5 dB on 36 of 40 channels | `make test` (test_accuracy_short) |
 | accuracy over the 40-channel set | 40 of 40 channels within 0.5 dB (largest difference 0.12 dB, ch08), every run bit-exact | within 0.5 dB on 36 of 40 channels | `make accuracy` |
 | convergence, short run on ch33 from a warm start | lock at symbol 4,691, as the float64 model | | `make test` (test_convergence_short) |
