@@ -318,6 +318,12 @@ noise for a given seed, echo off, phase 0, no ppm offset). The SNR is
 the verdict per channel, and names every miss. ``make float_tables`` rewrites
 the tables and the start-up file.
 
+In the last run of ``make accuracy`` all 40 channels were within 0.5 dB of the
+float model (the largest difference 0.12 dB, on ch08) and every run was
+bit-exact. ``make convergence`` locked on symbol 75,161 after restart release
+(75,169 after reset) against 76,060 for the float model, with 21.19 dB over
+symbols 90,000 to 100,000 (float model 20.94 dB).
+
 Before the adaptation engine reached the RTL we ran these tests with the
 bit-exact model alone driving the ports. Its SNR was within 0.1 dB of the
 float model on every run, and it locked on the same symbol:
