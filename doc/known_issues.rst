@@ -115,6 +115,11 @@ Verification gaps
 * The exact cycle of an rmax change, of an automatic restart and of the AGC
   freeze on the sample that enters DATA or FAIL is checked only coarsely at the
   top level.
+* CI takes about 14 minutes on this 8-core machine (13 minutes 39 seconds on a
+  clean clone with a placement run beside it, 83 CPU minutes), above the 10
+  minutes it aims at. Most of it is the Verilator generation and C++
+  compilation of the five top-level builds, which need about 5 GB each in
+  Verilator and take turns for that step.
 * The mutant rows of logic added after the draw (M32 to M34, M40, M41, M50 to
   M54) were chosen by hand on that logic, not drawn by ``dv/mutants/draw.sh``.
 

@@ -113,7 +113,7 @@ not measured (see `doc/known_issues.rst`).
 | size after synthesis, build 1_1_1, RTL before the sign-error canceller update and the biquad input shift | 272,542 cells, 26,895 flops | | `make synth` |
 | setup slack at the slow corner before placement, same netlist | no failing path; worst slack 360 ps (APB read data), 1,001 ps flop to flop; the units synthesized on their own from later RTL also meet 3.0 ns (see `doc/physical.rst`) | no negative slack | `make synth_sta` |
 | setup and hold slack after placement | not measured, the placement step had not finished | no negative slack | `make synth` |
-| CI run (`bash .ci/run`) on a clean clone on this 8-core machine while four accuracy runs and other work shared it | 22 minutes wall-clock, 82 CPU minutes | aims at 10 minutes | `.ci/run` |
+| CI run (`bash .ci/run`) on a clean clone on this 8-core machine, with a placement run on three threads beside it | 13 minutes 39 seconds wall-clock, 83 CPU minutes | aims at 10 minutes | `.ci/run` |
 
 ## Documents
 
