@@ -75,10 +75,15 @@ Missed or unmeasured targets
   (tr_slip) pass, the last two in both timing builds.
 * Coverage (90 % of lines and branches), the SymbiYosys proofs and the place
   and route run (``make pnr``) have not been run.
-* Timing of the placed block. ``make synth_sta`` times the synthesized netlist
-  of build 1_1_1 at the slow corner with no failing path, but the placement
-  step of ``make synth``, which gives the figure with wires and buffered
-  resets, had not finished (see the physical design notes).
+* Timing after routing. ``make synth`` placed build 1_1_1 from the RTL before
+  the sign-error canceller update and the biquad input shift with a setup
+  slack of +0.86 ps and a hold slack of +31.1 ps at the worst of the two
+  corners. The worst path is the zero-wait-state APB read (paddr through the
+  read multiplexer to prdata), which has only the 1,200 ps that the 900 ps
+  input and output delays leave. Flop to flop the slack is +415 ps. Clock
+  tree synthesis and routing (``make pnr``) have not been run, and the units
+  changed since were timed on their own before placement only (see the
+  physical design notes).
 
 Design limits
 -------------

@@ -128,6 +128,29 @@ No path fails before placement. An earlier build of the block synthesized to
 cells and 12,000 flops of the plan. The largest units are the monitor with
 its four banks, the adaptation engine and the echo canceller.
 
+The same run of ``make synth`` then placed the block. After detailed
+placement, at the worst of the WC and BC corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - instances after placement
+     - 284,669
+   * - worst setup slack
+     - 0.86 ps, paddr to prdata (the zero-wait-state APB read)
+   * - worst flop-to-flop setup slack
+     - 415 ps (regs_ctrl_q to the Farrow final product register)
+   * - worst hold slack
+     - 31.1 ps (mon_lane_hist in the monitor)
+   * - total negative slack
+     - 0
+
+The APB read runs from paddr through the read multiplexer to prdata in one
+cycle and has only the 1,200 ps that the 900 ps input and output delays
+leave, so it is the path to watch after routing.
+
 Units before placement
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -300,8 +323,6 @@ Flop to flop, pk_mon has 1026 ps after placement.
 Not measured
 ~~~~~~~~~~~~
 
-* Placement of the whole block. Its figures are added here when the run of
-  ``make synth`` reaches them.
 * Placement of pk_adapt, pk_ec, pk_ffe, pk_regs and pk_lc, so their slack
   after wires is not known. Every one of them has at least 590 ps before wires.
   Placement took 250 to 490 ps from the worst path of pk_tr, pk_dfe and pk_mon.

@@ -112,7 +112,7 @@ not measured (see `doc/known_issues.rst`).
 | mutants | 40 of 40 killed (20 in control logic, 20 in data paths), none waived | 30 drawn, at most 2 waived | `make mutants` |
 | size after synthesis, build 1_1_1, RTL before the sign-error canceller update and the biquad input shift | 272,542 cells, 26,895 flops | | `make synth` |
 | setup slack at the slow corner before placement, same netlist | no failing path; worst slack 360 ps (APB read data), 1,001 ps flop to flop; the units synthesized on their own from later RTL also meet 3.0 ns (see `doc/physical.rst`) | no negative slack | `make synth_sta` |
-| setup and hold slack after placement | not measured, the placement step had not finished | no negative slack | `make synth` |
+| setup and hold slack after placement, same netlist, worst of the WC and BC corners | setup +0.86 ps on the APB read feedthrough (paddr to prdata, 900 ps of input and of output delay), +415 ps flop to flop; hold +31.1 ps; 284,669 instances | no negative slack | `make synth` |
 | CI run (`bash .ci/run`) on a clean clone on this 8-core machine, with a placement run on three threads beside it | 13 minutes 39 seconds wall-clock, 83 CPU minutes | aims at 10 minutes | `.ci/run` |
 
 ## Documents
