@@ -1237,12 +1237,13 @@ MSE falls below THR_HANDOVER. With ADAPT_CFG.TRACK set the engine keeps
 tracking in DATA.
 
 A warm start loads a bank saved from an earlier link, together with its AGC
-gain. A cold start loads a single FFE tap of one at the cursor, every other FFE
-and DFE word zero, and keeps the reset AGC gain.
+gain. A cold start is the default. It loads three FFE taps around the cursor,
+0.375, 0.75 and 0.375 at taps K - 1, K and K + 1, every other FFE and DFE word
+zero, and keeps the reset AGC gain. CURSOR must then lie in 1 to 30.
 
-From a single cursor tap on a long line the two-level eye is closed. On the
-worst channel of our set a quarter of the raw decisions are wrong, and a DFE
-that adapts on them feeds its own errors back until it locks into a
+From the start bank on a long line the two-level eye is closed. On the worst
+channel of our set a quarter of the raw decisions are wrong, and a DFE that
+adapts on them feeds its own errors back until it locks into a
 self-sustaining error sequence. A cold start therefore differs from a warm one
 in these points:
 
@@ -1259,24 +1260,43 @@ in these points:
 * The FFE step of gear 0 is small, because a fast blind step lets the FFE
   settle on a wrong solution, often the inverted one. Gear 0 lasts only 64
   decisions of TRAIN.
+* The start bank is a low-pass at T/2. The FFE sees only noise above the
+  signal band (about half of its 32 dimensions), so LMS removes the gain of
+  the start bank there with a time constant of 2^sh / (sigma^2 G^2) decisions
+  (sigma the noise at the ADC, G the AGC gain), which on the worst channel is
+  over 10^6 decisions in gear 3. A single tap has a flat response and left
+  that noise in the equalizer for the whole run. The gain of 1.5 at DC keeps
+  enough gain at the upper band edge for BLIND on lines with a moderate loss.
+  With a gain of one, BLIND on one channel of our set did not reach
+  THR_BLIND within its budget.
 * The PRBS synchronization tolerates decision errors and an inverted
   equalizer (see "PRBS synchronization"), so SYNC can start before the eye is
   fully open.
 * ADAPT_CFG.GEAR_TRAIN starts the gear count at TRAIN, so the training steps do
   not depend on the length of the blind start.
-* The DFE steps of TRAIN are sixteen times those of a warm start, and TRAIN lasts
-  the longest TRAIN_CFG.MIN. BLIND leaves the FFE as a linear equalizer that
-  cancels the post-cursor ISI itself. TRAIN has to move that work to the DFE,
-  and at a low noise level the past symbols are almost a linear function of
-  the FFE's samples, so the error surface is nearly flat in that direction.
+* Gears 1 and 2 last 65,536 decisions together, as long as the longest
+  TRAIN_CFG.MIN, with an FFE step of 2^-13 and DFE steps sixteen times those
+  of the same warm gears. BLIND leaves the FFE as a linear equalizer that
+  cancels the post-cursor ISI itself, and TRAIN has to move that work to the
+  DFE along a direction in which the error surface is nearly flat. The FFE
+  step is close to the stability limit at the cold AGC gain, where the FFE
+  input power is about eight times that of a warm start. DATA runs in gear 3,
+  with steps two to four times those of a warm start at that gain.
+* MSE_CFG.SHIFT is 8, so lock follows the MSE over about 256 decisions. Over
+  64 decisions a burst of DFE decision errors lifts M above THR_LOCK_OFF
+  several times per 100,000 symbols even when the equalizer has converged to
+  24 dB.
 * FREEZE.THR is zero, because nearly every error of the blind start and of the
   first symbols after an inverted synchronization lies above any useful
   threshold.
 
 The far end must send the PRBS until the receiver has handed over, so the
 agreed training length must cover BLIND, SYNC and the whole of TRAIN_CFG.MIN.
-On the worst channel BLIND and SYNC take about 10,500 symbols, and the
-convergence run sends 80,000 symbols of PRBS.
+A hand-over that falls after the far end has changed to data never comes,
+because the MSE of TRAIN then stays near 25 and the link waits in TRAIN
+until its budget runs out. BLIND and SYNC take about 9,300 symbols on the
+worst channel and up to about 28,600 symbols on our set (ch12), so the cold runs
+send 100,000 symbols of PRBS.
 
 The cold start programs these registers. The others keep the values of a warm
 start.
@@ -1296,6 +1316,9 @@ start.
    * - AGC_LEN
      - 0x800
      - 2,048 decisions in AGC
+   * - MSE_CFG
+     - 0x8
+     - m = 8
    * - TRAIN_CFG
      - 0x40FF_FFFF
      - MIN 65,535, VERIFY 255, MISMATCH 64
@@ -1304,14 +1327,14 @@ start.
      - every group, BLIND, TRACK, DFE_HOLD, GEAR_TRAIN, tail gains after 512
        and poles after 2,048 decisions of TRAIN
    * - GEAR_FFE
-     - 0x0007_B9AE
-     - shifts 14, 13, 14, 15
+     - 0x0008_35AE
+     - shifts 14, 13, 13, 16
    * - GEAR_DFE
-     - 0x0006_B16E
-     - shifts 14, 11, 12, 13
+     - 0x0007_B16E
+     - shifts 14, 11, 12, 15
    * - GEAR_LEN
-     - 0x1001_0001
-     - L0 1, L1 64, L2 256
+     - 0x3C01_0001
+     - L0 1, L1 64, L2 960
    * - FREEZE
      - 0x0008_0000
      - THR 0, HOLD 8
@@ -1319,8 +1342,8 @@ start.
      - 0x100
      - reset value, a gain of one
    * - bank words 0 to 47
-     - 0x20_0000 at the cursor, else 0
-     - one FFE tap of 1.0 at CURSOR
+     - 0x0C_0000, 0x18_0000 and 0x0C_0000 at K - 1, K and K + 1, else 0
+     - FFE taps 0.375, 0.75, 0.375 around CURSOR
 
 Sequencer
 ---------

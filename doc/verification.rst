@@ -274,6 +274,43 @@ per-landing run.
    * - tr_drift
      - a run at 200 ppm with FFE tracking, the FFE read by capture, cursor tap
        fixed and tap centroid bounded
+   * - adapt_startup
+     - blind start on a benign channel from a single cursor tap committed
+       during restart: AGC, two-level BLIND adaptation, PRBS synchronization,
+       TRAIN with the tail gains and then the poles, hand-over, lock and
+       tracking in DATA, with the adapted bank read back by captures
+   * - tails_fixed
+     - float64 banks with their tail gains and poles on the worst channel,
+       section enables and start counts changed around every boundary offset
+   * - adapt_recovery
+     - the transformer corner of the channel steps down (case
+       ch04_hp300), pole tracking in reject mode drives the first pole past a
+       low rmax, the proposal is rejected at its boundary, the snapshot bank
+       lands at the next one and lock returns within 2,000 decisions
+   * - adapt_project
+     - the same channel in project mode, so the adapted pole rides rmax
+   * - adapt_biquad_merge
+     - biquad poles committed at a repeated real root, next to it as a complex
+       pair and as distinct real roots, each adapted from there
+   * - adapt_impulse_handover
+     - an impulse burst in the last symbols of TRAIN, with the freeze on
+   * - adapt_commit_rollback
+     - a commit written while the rollback of a rejected proposal is armed,
+       which resolves one boundary after the rollback
+   * - tail_sat_limit
+     - a biquad with a repeated root close to one and no gain, whose state
+       reaches TAIL_CFG.SAT_LIMIT, first without a snapshot and then with one,
+       which rolls back at the next boundary
+   * - adapt_freeze, adapt_gears
+     - impulse bursts against FREEZE.THR and FREEZE.HOLD, and short gear tables
+       with a gear of zero length, with every group adapting
+   * - adapt_startup_inverted
+     - a cold start with the cursor tap upside down, so the first PRBS seed
+       is dropped, SYNC locks on the inverted polarity and TRAIN turns the
+       tap over
+   * - tail_bq_shift
+     - a biquad with a double root at 0.998 and no output, at biquad input
+       shifts 0 and 15, then the gains and poles adapting at shift 15
 
 Accuracy and convergence
 ------------------------
@@ -299,24 +336,38 @@ noise for a given seed, echo off, phase 0, no ppm offset). The SNR is
        release, SNR over symbols 24,000 to 34,000
      - at least 36 channels within 0.5 dB of the float model and every run
        bit-exact against the reference model
+   * - ``make accuracy_cold``
+     - all 40 channels at the reference noise from the cold start of the
+       specification, 110,000 symbols from restart release, SNR over symbols
+       100,000 to 110,000
+     - at least 36 channels within 0.5 dB of the float model from the same
+       start, and every run bit-exact
    * - ``make convergence``
      - the worst channel (ch33) at the noise level where the float model
-       reaches 24 dB from a warm start, from a cold start until lock or
-       150,000 symbols after reset, then on to symbol 100,000 with the SNR
-       over symbols 90,000 to 100,000
+       reaches 24 dB from a warm start, from the cold start of the
+       specification, 200,000 symbols with the SNR over symbols 190,000 to
+       200,000
      - lock (MSE below THR_LOCK_ON in DATA) within 150,000 symbols of reset,
-       bit-exact
+       no lock drop from then to the end, bit-exact
    * - test_accuracy_short (CI)
      - ch04, 10,000 symbols, SNR over symbols 6,000 to 10,000
      - within 0.5 dB, bit-exact
    * - test_convergence_short (CI)
-     - the convergence run with TRAIN_CFG.MIN = 4,096, stopped 3,000 symbols
-       after the float model locks
+     - the convergence run from a warm start with TRAIN_CFG.MIN = 4,096,
+       stopped 3,000 symbols after the float model locks
      - lock within that run, bit-exact
+   * - test_convergence_cold_short (CI)
+     - ch04 at the reference noise from the cold start with
+       TRAIN_CFG.MIN = 2,048, stopped 5,000 symbols after the float model
+       locks
+     - lock within that run and no lock drop after it, bit-exact
 
-``make accuracy`` prints a table of RTL SNR, float SNR, their difference and
-the verdict per channel, and names every miss. ``make float_tables`` rewrites
-the tables and the start-up file.
+``make accuracy`` and ``make accuracy_cold`` print a table of RTL SNR, float
+SNR, their difference and the verdict per channel, and name every miss.
+``make convergence`` prints the lock symbol, every lock drop and the SNR of the
+window beside the float model's. ``make float_tables`` rewrites the tables and
+both start-up files, and ``make float_tables_cold`` only the cold start-up
+file and the cold tables.
 
 In the last run of ``make accuracy`` all 40 channels were within 0.5 dB of the
 float model (the largest difference 0.12 dB, on ch08) and every run was
@@ -347,15 +398,17 @@ float model on every run, and it locked on the same symbol:
      - 16,979 (16,987 after reset), 23.92 dB
      - 16,979, 23.99 dB
 
-The accuracy runs and the short convergence run use a warm start. Software
-loads the FFE and DFE words and the AGC gain of the channel's stored
-fixed-coefficient case, clears the tail gains and sets the starting poles
-below (``dv/tests/cases/adapt/startup.txt``). ``make convergence`` starts cold
-from a single cursor tap and the reset AGC gain, with the settings of
-``dv/tests/cases/adapt/startup_cold.txt`` and the procedure of "Start-up" in
-the interface specification: the DFE held in BLIND and SYNC, an AGC target
-above the two-level amplitude, a small gear-0 FFE step and a long TRAIN. The
-float64 model follows the same start-up in both cases. The warm settings are:
+``make accuracy``, test_accuracy_short and test_convergence_short use a warm
+start. Software loads the FFE and DFE words and the AGC gain of the channel's
+stored fixed-coefficient case, clears the tail gains and sets the starting
+poles below (``dv/tests/cases/adapt/startup.txt``). ``make convergence``,
+``make accuracy_cold`` and test_convergence_cold_short start cold, with the
+settings of ``dv/tests/cases/adapt/startup_cold.txt``, which are the cold
+start of "Start-up" in the interface specification: a low-pass start bank of
+three FFE taps and the reset AGC gain, the DFE held in BLIND and SYNC, an AGC
+target above the two-level amplitude, a small gear-0 FFE step, a long TRAIN
+with large steps and a 256-decision MSE average. The float64 model follows
+the same start-up in each case. The warm settings are:
 
 .. list-table::
    :header-rows: 1
@@ -423,43 +476,108 @@ symbols, so hand-over (near symbol 17,000) comes before its data starts. Pole
 steps of 2^-21 in gear 1 made the biquad of ch15 diverge in the float model, so
 the pole gears keep a factor of two from that.
 
-   * - adapt_startup
-     - blind start on a benign channel from a single cursor tap committed
-       during restart: AGC, two-level BLIND adaptation, PRBS synchronization,
-       TRAIN with the tail gains and then the poles, hand-over, lock and
-       tracking in DATA, with the adapted bank read back by captures
-   * - tails_fixed
-     - float64 banks with their tail gains and poles on the worst channel,
-       section enables and start counts changed around every boundary offset
-   * - adapt_recovery
-     - the transformer corner of the channel steps down (case
-       ch04_hp300), pole tracking in reject mode drives the first pole past a
-       low rmax, the proposal is rejected at its boundary, the snapshot bank
-       lands at the next one and lock returns within 2,000 decisions
-   * - adapt_project
-     - the same channel in project mode, so the adapted pole rides rmax
-   * - adapt_biquad_merge
-     - biquad poles committed at a repeated real root, next to it as a complex
-       pair and as distinct real roots, each adapted from there
-   * - adapt_impulse_handover
-     - an impulse burst in the last symbols of TRAIN, with the freeze on
-   * - adapt_commit_rollback
-     - a commit written while the rollback of a rejected proposal is armed,
-       which resolves one boundary after the rollback
-   * - tail_sat_limit
-     - a biquad with a repeated root close to one and no gain, whose state
-       reaches TAIL_CFG.SAT_LIMIT, first without a snapshot and then with one,
-       which rolls back at the next boundary
-   * - adapt_freeze, adapt_gears
-     - impulse bursts against FREEZE.THR and FREEZE.HOLD, and short gear tables
-       with a gear of zero length, with every group adapting
-   * - adapt_startup_inverted
-     - a cold start with the cursor tap upside down, so the first PRBS seed
-       is dropped, SYNC locks on the inverted polarity and TRAIN turns the
-       tap over
-   * - tail_bq_shift
-     - a biquad with a double root at 0.998 and no output, at biquad input
-       shifts 0 and 15, then the gains and poles adapting at shift 15
+Cold start
+~~~~~~~~~~
+
+The cold start of the specification replaced one that began from a single
+cursor tap. On ch33 at the convergence noise that start locked near symbol
+76,000 and then settled at 21.2 dB in RTL (20.9 dB in the float model over
+symbols 90,000 to 100,000), against 23.9 dB from a warm start. The MSE sat
+just above THR_LOCK_ON, so lock flapped: 11 drops by symbol 100,000 and 32 by
+150,000 in the float model. The float model shows the same gap as the RTL, so
+it is not a fixed-point effect, and we worked in the float model.
+
+The gap was not a matter of step sizes. Gear-3 steps like those of a warm
+start left the cold SNR at 21.4 dB after 200,000 symbols, and a warm start
+from the bank the cold start had reached, with the warm gears, stayed at
+21.9 dB for another 200,000 symbols. A cold run of 10^6 symbols crept up to
+23.2 dB. The cold start ends in a part of the coefficient space that LMS
+leaves only slowly.
+
+To find that part we fitted the bank of the same structure by least squares
+to the cold run's own TRAIN symbols (40,000 to 76,000, true reference). It
+reaches 24.4 dB, while the LMS bank stood at 21.8 dB. We split the excess MSE
+of the LMS bank (0.078 LU^2 at the end of TRAIN) over the eigenvectors of the
+regressor covariance:
+
+* 0.0625 LU^2 lies in the 25 directions with eigenvalues below 0.1 LU^2, and
+  0.015 LU^2 in the other 26.
+* At the cold AGC gain (73.5) the FFE covariance has 15 eigenvalues at
+  0.055 LU^2, which is (sigma G)^2, the noise above the signal band of the T/2
+  FFE, against 924 LU^2 for the largest. LMS moves the bank in these
+  directions with a time constant of 2^sh / 0.055 decisions, 149,000 at the
+  TRAIN shift of 13 and over 10^6 in DATA. A single tap has a flat response,
+  so about half of its energy lies above the band and stays there.
+* The other small eigenvalues (0.012 to 0.05 LU^2) mix FFE and DFE words.
+  They are the direction in which the post-cursor work of the FFE moves to
+  the DFE. BLIND loads it, because the DFE is held and the FFE has to open the
+  eye as a linear equalizer.
+
+The start bank is therefore a T/2 low-pass around the cursor, and TRAIN runs
+for its whole length with an FFE step of 2^-13. A step of 2^-12 diverged in
+TRAIN, as the FFE power is 2,070 LU^2 at the cold gain. A bank of 0.25, 0.5
+and 0.25 kept BLIND on ch16 from reaching THR_BLIND, so the bank of the
+specification is 0.375, 0.75 and 0.375.
+A second, independent problem was the lock rule. With MSE_CFG.SHIFT = 6 even
+the warm start at this noise drops lock 12 times by symbol 200,000 in the
+float model, on bursts of DFE decision errors. With SHIFT = 8 neither start
+drops lock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - start on ch33, float model
+     - SNR, symbols 190,000 to 200,000
+     - lock symbol
+     - lock drops by 200,000
+   * - one cursor tap, former gears, SHIFT = 6
+     - 21.42 dB
+     - 76,060
+     - 49
+   * - start bank 0.25, 0.5, 0.25
+     - 22.18 dB
+     - 76,238
+     - 11
+   * - and the present gears
+     - 22.76 dB
+     - 76,238
+     - 4
+   * - and SHIFT = 8
+     - 22.64 dB
+     - 78,255
+     - 0
+   * - start bank 0.375, 0.75, 0.375 (the cold start of the specification),
+       100,000 PRBS symbols
+     - 22.54 dB
+     - 75,714
+     - 0
+   * - warm start, SHIFT = 6
+     - 23.65 dB
+     - 16,979
+     - 12
+   * - warm start, SHIFT = 8
+     - 23.65 dB
+     - 17,747
+     - 0
+
+These did not help, in the float model on ch33: FFE masks that leave the FFE
+no post-cursor taps beyond K + 3 or K + 4 (the blind start fails or ends lower),
+FFE tap leakage (no better than the low-pass start at any shift that did not
+bias the in-band taps), reloading the start bank at entry to TRAIN (22.4 dB),
+the freeze in DATA, the BLW loop off, the start tap moved by up to four taps,
+and larger tail gain or pole steps. A THR_BLIND of 0x80000 shortens BLIND and
+gave 23.1 dB, but SYNC then dropped 18 seeds before it held one, and a seed
+taken from a less open eye is the failure the specification warns against
+under "PRBS synchronization", so we kept 0x40000.
+
+The first four rows of the table sent 80,000 PRBS symbols. On the set at the
+reference noise, seven channels then stayed in TRAIN, because BLIND and SYNC
+took so long that the hand-over fell after the far end had changed to data.
+The cold runs therefore send 100,000 PRBS symbols.
+
+The cold start still ends about 1 dB below the warm start on ch33 at symbol
+200,000, and below it on the other channels of the set (see the results
+below). The remaining excess is in the same small-eigenvalue directions.
 
 Mutants
 -------

@@ -11,9 +11,10 @@ TARGET_COLUMNS := cut -d' ' -f1-7,15
 target_args = +CHANNEL=$$1 +SIGMA=$$2 +SEED=$$3 +TRAIN_LEN=$$4 +SYMBOLS=$$5 +WIN_START=$$6 \
   +WIN_END=$$7 +TRAIN_MIN=$$8
 
-.PHONY: accuracy convergence test_accuracy_short test_convergence_short float_tables
+.PHONY: accuracy accuracy_cold convergence test_accuracy_short test_convergence_short \
+	test_convergence_cold_short float_tables float_tables_cold
 
-TEST_TARGETS += test_accuracy_short test_convergence_short
+TEST_TARGETS += test_accuracy_short test_convergence_short test_convergence_cold_short
 
 # All 40 channels, ACCURACY_JOBS runs at a time
 ACCURACY_JOBS ?= 2
@@ -26,14 +27,25 @@ accuracy: $(TARGET_BIN)
 	  echo "$$1 finished, status $$?"' run; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy.txt $(TARGET_BUILD)/accuracy
 
-# The worst channel at the noise level where the float model reaches 24 dB, from a cold start
-# (one cursor tap, reset AGC gain), run on until lock or 150,000 symbols after reset
+# The worst channel at the noise level where the float model reaches 24 dB, from the cold start of
+# the specification, with lock within 150,000 symbols of reset and no lock drop to the end
 convergence: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | $(TARGET_COLUMNS)); \
-	timeout 10800 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 \
+	timeout 21600 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 +HOLD_LOCK \
 	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence.log 2>&1; \
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence.txt $(TARGET_BUILD)/convergence.log
+
+# All 40 channels from the cold start, ACCURACY_COLD_JOBS runs at a time
+ACCURACY_COLD_JOBS ?= 3
+
+accuracy_cold: $(TARGET_BIN)
+	@mkdir -p $(TARGET_BUILD)/accuracy_cold; \
+	grep -v '^//' $(ADAPT_CASES)/accuracy_cold.txt | $(TARGET_COLUMNS) | \
+	xargs -P $(ACCURACY_COLD_JOBS) -L 1 sh -c 'timeout 21600 $(TARGET_BIN) +TEST=accuracy $(target_args) \
+	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/accuracy_cold/$$1.log 2>&1; \
+	  echo "$$1 finished, status $$?"' run; \
+	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy_cold.txt $(TARGET_BUILD)/accuracy_cold
 
 # CI: one light channel with a short SNR window
 test_accuracy_short: $(TARGET_BIN)
@@ -53,6 +65,18 @@ test_convergence_short: $(TARGET_BIN)
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence_short.txt \
 	  $(TARGET_BUILD)/convergence_short.log
 
-# Rewrites the float64 tables and the start-up configuration
+# CI: a light channel from the cold start with a shorter TRAIN, which must lock and then hold lock
+test_convergence_cold_short: $(TARGET_BIN)
+	@mkdir -p $(TARGET_BUILD); \
+	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence_cold_short.txt | $(TARGET_COLUMNS)); \
+	timeout 900 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=$$5 +HOLD_LOCK \
+	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence_cold_short.log 2>&1; \
+	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence_cold_short.txt \
+	  $(TARGET_BUILD)/convergence_cold_short.log
+
+# Rewrite the float64 tables and the start-up configurations
 float_tables:
 	$(PYTHON) dv/python/pk_float_adapt.py --write
+
+float_tables_cold:
+	$(PYTHON) dv/python/pk_float_adapt.py --write-cold --jobs 3

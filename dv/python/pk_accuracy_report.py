@@ -8,6 +8,7 @@ REQUIRED_FRACTION = 0.9
 
 RESULT = re.compile(r"^RESULT (accuracy|convergence) (ch\d\d) (.*)$")
 FIRST = re.compile(r"first ADC sample (\d+)")
+DROP = re.compile(r"\[acc\] lock dropped after symbol (\d+)")
 
 
 def read_table(path):
@@ -19,7 +20,8 @@ def read_table(path):
             words = line.split()
             rows.append({"name": words[0], "sigma": float(words[1]), "seed": int(words[2]),
                          "snr_db": float(words[7]), "first_lock": int(words[8]),
-                         "first_sample": int(words[11])})
+                         "first_sample": int(words[11]), "lock_drops": int(words[13]),
+                         "window": (int(words[5]), int(words[6]))})
     return rows
 
 
@@ -30,18 +32,22 @@ def read_log(path, test):
     fields = None
     passed = False
     first_sample = None
+    drops = []
     with open(path, errors="replace") as handle:
         for line in handle:
             match = FIRST.search(line)
             if match:
                 first_sample = int(match.group(1))
+            match = DROP.search(line)
+            if match:
+                drops.append(int(match.group(1)))
             match = RESULT.match(line.strip())
             if match and match.group(1) == test:
                 words = match.group(3).split()
                 fields = dict(zip(words[0::2], words[1::2]))
             if line.startswith("PASS %s" % test):
                 passed = True
-    return {"fields": fields, "passed": passed, "first_sample": first_sample}
+    return {"fields": fields, "passed": passed, "first_sample": first_sample, "drops": drops}
 
 
 def sample_note(row, log):
@@ -104,10 +110,16 @@ def convergence(table, log_path):
         return 1
     fields = log["fields"]
     print("%s sigma %.6g: lock at symbol %s (%s after reset, limit %s), float model lock at "
-          "symbol %d, SNR %s dB (float %.2f dB)" % (
-              row["name"], row["sigma"], fields.get("lock_symbol"), fields.get("since_reset"),
-              fields.get("limit"), row["first_lock"], fields.get("snr_db"), row["snr_db"])
+          "symbol %d" % (row["name"], row["sigma"], fields.get("lock_symbol"),
+                         fields.get("since_reset"), fields.get("limit"), row["first_lock"])
           + sample_note(row, log))
+    for symbol in log["drops"]:
+        print("lock dropped after symbol %d" % symbol)
+    print("%d lock drops after the first lock (float model %d)" % (len(log["drops"]),
+                                                                   row["lock_drops"]))
+    if row["window"][1] > row["window"][0]:
+        print("SNR over symbols %d to %d: %s dB (float model %.2f dB)" % (
+            row["window"][0], row["window"][1], fields.get("snr_db"), row["snr_db"]))
     ok = log["passed"]
     print("convergence: %s" % ("PASSED" if ok else "FAILED (see %s)" % log_path))
     return 0 if ok else 1

@@ -2,6 +2,7 @@ import argparse
 import ast
 import math
 import os
+import re
 import sys
 import time
 
@@ -104,9 +105,10 @@ class Startup:
         self.freeze_thr = 0x200
         self.freeze_hold = 8
 
-        # Initial bank: one FFE tap at the cursor and starting poles. A cold start begins from
-        # this bank on every channel, a warm one from the channel's stored FFE and DFE words.
-        self.cursor_tap = 0x200000  # S24F21, 1.0
+        # Initial bank: FFE words around the cursor (offset, S24F21 word) and starting poles. A
+        # cold start begins from this bank on every channel, a warm one from the channel's stored
+        # FFE and DFE words.
+        self.start_taps = ((0, 0x200000),)
         self.cold = 0
         self.initial_bank = None
         self.poles = (round(0.995 * 2 ** 22), round(0.95 * 2 ** 22), round(-1.8 * 2 ** 22),
@@ -156,7 +158,8 @@ class Startup:
         if self.initial_bank is not None and not self.cold:
             return list(self.initial_bank)
         words = [0] * 55
-        words[self.cursor] = self.cursor_tap
+        for offset, word in self.start_taps:
+            words[self.cursor + offset] = word
         words[51:55] = list(self.poles)
         return words
 
@@ -270,10 +273,21 @@ class Startup:
 
 RECOMMENDED = Startup()
 
+# Cold start of the specification, from reset with no stored bank. The three FFE words form a
+# T/2 low-pass around the cursor, because the gain a start bank has above the signal band stays
+# for hundreds of thousands of symbols (see the verification notes).
+COLD = RECOMMENDED.copy(
+    cold=1, start_taps=((-1, 0x0C0000), (0, 0x180000), (1, 0x0C0000)),
+    agc_target=0x1800, agc_sh0=7, agc_sh1=16, agc_len0=256, agc_len=0x800,
+    mse_shift=8, train_min=0xFFFF, train_verify=255, train_mismatch=64,
+    dfe_hold=1, gear_train=1, gain_start=8, pole_start=32,
+    gear_ffe=(14, 13, 13, 16), gear_dfe=(14, 11, 12, 15), gear_len=(1, 64, 960),
+    freeze_thr=0, freeze_hold=8)
+
 
 def read_startup(path):
     """Start-up of a case file as the testbench loads it. SHADOW rows 51 to 54 give the starting
-    poles, and FFE and DFE rows that put a single tap at the cursor make a cold start."""
+    poles, and a file with every FFE and DFE row, the DFE rows zero, makes a cold start."""
     cfg = Startup()
     shadow = {}
     with open(path) as handle:
@@ -291,12 +305,9 @@ def read_startup(path):
                 cfg.set_register(name, value)
     cfg.poles = tuple(shadow.get(51 + i, cfg.poles[i]) for i in range(4))
     taps = [shadow.get(i) for i in range(48)]
-    if all(t is not None for t in taps):
-        cold = [0] * 48
-        cold[cfg.cursor] = taps[cfg.cursor]
-        if taps == cold:
-            cfg.cold = 1
-            cfg.cursor_tap = taps[cfg.cursor]
+    if all(t is not None for t in taps) and not any(taps[FFE_TAPS:]):
+        cfg.cold = 1
+        cfg.start_taps = tuple((i - cfg.cursor, t) for i, t in enumerate(taps[:FFE_TAPS]) if t)
     return cfg
 
 
@@ -753,8 +764,8 @@ def run(channel, cfg, sigma, seed=1, symbols=160000, train_len=100000, s0=0,
 def write_startup(path, cfg):
     if cfg.cold:
         bank_note = ("AGC_GAIN and the SHADOW rows here replace the gain and the whole bank of the "
-                     "channel's fixed-coefficient case, so the start is from a single FFE tap at "
-                     "the cursor")
+                     "channel's fixed-coefficient case, so the start is from the FFE taps at and "
+                     "beside the cursor")
     else:
         bank_note = ("The FFE and DFE words and AGC_GAIN come from the channel's "
                      "fixed-coefficient case, the SHADOW rows here override the tail gains and "
@@ -765,9 +776,10 @@ def write_startup(path, cfg):
         if name != "AGC_GAIN" or cfg.cold:
             lines.append("%03X %08X %s" % (offset, value, name))
     first = 0 if cfg.cold else 48
+    start = {cfg.cursor + offset: word for offset, word in cfg.start_taps}
     for i in range(first, 55):
         if i < 48:
-            word = cfg.cursor_tap if i == cfg.cursor else 0
+            word = start.get(i, 0)
         else:
             word = cfg.poles[i - 51] if i >= 51 else 0
         lines.append("%03X %08X SHADOW%d" % (SHADOW + 4 * i, word & 0xFFFFFF, i))
@@ -795,7 +807,7 @@ def write_results(path, rows, note):
 
 def load_set():
     folder = os.path.join(pc.CASES, "channels")
-    paths = sorted(p for p in os.listdir(folder) if p.startswith("ch") and p[2:4].isdigit())
+    paths = sorted(p for p in os.listdir(folder) if re.fullmatch(r"ch\d\d\.txt", p))
     return [pc.read_channel(os.path.join(folder, p)) for p in paths]
 
 
@@ -826,10 +838,14 @@ PLANS = {
     "accuracy_short": {"train_len": 20000, "symbols": 10000, "window": (6000, 10000)},
     "convergence": {"train_len": 20000, "symbols": 34000, "window": (24000, 34000)},
     "convergence_short": {"train_len": 20000, "symbols": 12000, "window": (0, 0)},
-    "convergence_cold": {"train_len": 80000, "symbols": 100000, "window": (90000, 100000)},
+    "convergence_cold": {"train_len": 100000, "symbols": 200000, "window": (190000, 200000)},
+    "accuracy_cold": {"train_len": 100000, "symbols": 130000, "window": (120000, 130000)},
+    "convergence_cold_short": {"train_len": 20000, "symbols": 20000, "window": (0, 0)},
 }
 SHORT_TRAIN_MIN = 0x1000  # TRAIN_CFG.MIN of the short convergence run
 SHORT_MARGIN = 3000  # symbols the short convergence run goes on after the float model locks
+COLD_SHORT_TRAIN_MIN = 0x800  # TRAIN_CFG.MIN of the short cold start
+COLD_SHORT_MARGIN = 5000
 
 # The BFM sample that the testbench's restart release makes interpolant 0
 FIRST_SAMPLE = 14
@@ -897,22 +913,43 @@ def print_row(r):
 def write_convergence(row):
     write_results(os.path.join(ADAPT_DIR, "convergence.txt"), [row],
                   "Cold start on the worst channel at the noise level where this model reaches "
-                  "24 dB from a warm start, lock required within %d symbols." % CONVERGENCE_LIMIT)
+                  "24 dB from a warm start, lock required within %d symbols and held to the "
+                  "end of the run." % CONVERGENCE_LIMIT)
 
 
-def write_cold():
+def write_cold(jobs):
+    # Cold start of the specification: the start-up case, the convergence row at the noise of the
+    # present table, the short run for CI and the set at the reference noise
     with open(os.path.join(ADAPT_DIR, "convergence.txt")) as handle:
         rows = [line.split() for line in handle if not line.startswith("//") and line.strip()]
     name, sigma = rows[0][0], float(rows[0][1])
+    write_startup(COLD_STARTUP, COLD)
     cfg = read_startup(COLD_STARTUP)
-    if not cfg.cold:
-        print("%s does not hold a cold start" % COLD_STARTUP)
-        return 1
-    channel = {ch.name: ch for ch in load_set()}[name]
-    conv = run_one((channel, cfg, sigma, PLANS["convergence_cold"]))
+    by_name = {ch.name: ch for ch in load_set()}
+    conv = run_one((by_name[name], cfg, sigma, PLANS["convergence_cold"]))
     print_row(conv)
+    short = run_cold_short(by_name[SHORT_CHANNEL], cfg, float(read_index()["reference_sigma"]))
+    print_row(short)
+    rows = run_set(list(by_name.values()), cfg, float(read_index()["reference_sigma"]),
+                   PLANS["accuracy_cold"], jobs)
+    for r in rows:
+        print_row(r)
     write_convergence(conv)
+    write_results(os.path.join(ADAPT_DIR, "convergence_cold_short.txt"), [short],
+                  "Short cold start for CI with TRAIN_CFG.MIN = %d, stopped %d symbols after "
+                  "this model locks." % (COLD_SHORT_TRAIN_MIN, COLD_SHORT_MARGIN))
+    write_results(os.path.join(ADAPT_DIR, "accuracy_cold.txt"), rows,
+                  "Converged SNR of the set from a cold start at sigma %.6g." % rows[0]["sigma"])
     return 0
+
+
+def run_cold_short(channel, cfg, sigma):
+    plan = dict(PLANS["convergence_cold_short"], fields={"train_min": COLD_SHORT_TRAIN_MIN})
+    short = run_one((channel, cfg, sigma, plan))
+    if short["first_lock"] is not None:
+        plan["symbols"] = short["first_lock"] + COLD_SHORT_MARGIN
+        short = run_one((channel, cfg, sigma, plan))
+    return short
 
 
 def main(argv=None):
@@ -923,12 +960,13 @@ def main(argv=None):
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--write", action="store_true", help="rewrite the case tables")
     parser.add_argument("--write-cold", action="store_true",
-                        help="rewrite only the convergence table, from the cold start-up case "
-                        "at the noise of the present table")
+                        help="rewrite only the cold start-up case and the cold tables, the "
+                        "convergence run at the noise of the present table")
     parser.add_argument("--startup", help="start-up case file to run instead of the recommended "
                         "one (dv/tests/cases/adapt/startup.txt is what the testbench loads)")
     parser.add_argument("--cold", action="store_true",
-                        help="start from a single FFE tap at the cursor on every channel")
+                        help="start cold on every channel, with the cold start-up of the "
+                        "specification unless --startup is given")
     parser.add_argument("--set", action="append", default=[], metavar="FIELD=VALUE",
                         help="override a start-up field, for example train_mismatch=64")
     parser.add_argument("--plan", choices=sorted(PLANS), default="accuracy",
@@ -940,7 +978,7 @@ def main(argv=None):
                        or args.symbols):
         parser.error("--write runs the whole set at the reference noise")
     if args.write_cold:
-        return write_cold()
+        return write_cold(args.jobs)
 
     index = read_index()
     sigma_ref = float(index["reference_sigma"])
@@ -951,7 +989,7 @@ def main(argv=None):
     sigma = args.sigma if args.sigma is not None else sigma_ref
     cfg = read_startup(args.startup) if args.startup else RECOMMENDED
     if args.cold:
-        cfg = cfg.copy(cold=1)
+        cfg = cfg.copy(cold=1) if args.startup else COLD
     for item in args.set:
         name, _, text = item.partition("=")
         cfg = cfg.copy(**{name: ast.literal_eval(text)})
@@ -980,6 +1018,7 @@ def main(argv=None):
                                      sigma_mmse * 1.3, 8)
     for s, snr in trials:
         print("bisection sigma=%.6g snr=%.2f" % (s, snr))
+    write_startup(COLD_STARTUP, COLD)
     conv = run_one((worst, read_startup(COLD_STARTUP), sigma_24, PLANS["convergence_cold"]))
     print_row(conv)
     plan = dict(PLANS["convergence_short"], fields={"train_min": SHORT_TRAIN_MIN})

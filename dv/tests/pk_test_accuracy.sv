@@ -8,6 +8,7 @@ int acc_window_start = 24000;
 int acc_window_end = 34000;
 int acc_limit = 150000;
 int acc_train_min = -1;  // TRAIN_CFG.MIN override, or -1
+bit acc_hold_lock = 0;  // fail on any lock drop after the first lock
 bit [31:0] acc_ctrl = 0;
 int acc_cursor = 8;
 string acc_startup = "startup.txt";  // start-up case in the adaptation cases
@@ -38,7 +39,10 @@ always @(negedge clk) begin
     acc_lock_symbol = acc_symbol - 1;  // the decision that crossed
     acc_lock_cycle = cyc;
   end
-  if (acc_running && lock === 1'b0 && acc_lock_q) acc_lock_drops++;
+  if (acc_running && lock === 1'b0 && acc_lock_q) begin
+    acc_lock_drops++;
+    $display("[acc] lock dropped after symbol %0d", acc_symbol - 1);
+  end
   acc_lock_q = (lock === 1'b1);
 end
 
@@ -52,6 +56,7 @@ task automatic acc_plusargs();
   void'($value$plusargs("LIMIT=%d", acc_limit));
   void'($value$plusargs("TRAIN_MIN=%d", acc_train_min));
   void'($value$plusargs("STARTUP=%s", acc_startup));
+  if ($test$plusargs("HOLD_LOCK")) acc_hold_lock = 1;
   if (acc_channel.len() != 4 || acc_channel.substr(0, 1) != "ch")
     $fatal(1, "bad +CHANNEL=%s, expected chNN", acc_channel);
   max_cycles = 32 * longint'((acc_symbols > acc_limit ? acc_symbols : acc_limit) + 4000) + 200000;
@@ -164,7 +169,9 @@ task automatic test_convergence();
   end
   acc_run_to(acc_symbols);
   read_monitors();
-  $display("RESULT convergence %s lock_symbol %0d since_reset %0d limit %0d snr_db %.3f",
-           acc_channel, acc_lock_symbol, since_reset, acc_limit, acc_snr_db());
+  if (acc_hold_lock && acc_lock_drops > 0)
+    fail($sformatf("lock dropped %0d times after the first lock", acc_lock_drops));
+  $display("RESULT convergence %s lock_symbol %0d since_reset %0d limit %0d snr_db %.3f lock_drops %0d",
+           acc_channel, acc_lock_symbol, since_reset, acc_limit, acc_snr_db(), acc_lock_drops);
   min_decisions = acc_symbols - 100;
 endtask
