@@ -1264,11 +1264,11 @@ in these points:
   signal band (about half of its 32 dimensions), so LMS removes the gain of
   the start bank there with a time constant of 2^sh / (sigma^2 G^2) decisions
   (sigma the noise at the ADC, G the AGC gain), which on the worst channel is
-  over 10^6 decisions in gear 3. A single tap has a flat response and left
-  that noise in the equalizer for the whole run. The gain of 1.5 at DC keeps
-  enough gain at the upper band edge for BLIND on lines with a moderate loss.
-  With a gain of one, BLIND on one channel of our set did not reach
-  THR_BLIND within its budget.
+  over 10^6 decisions in gear 3. A single tap has a flat response, so about
+  half of its energy lies there and stays for the whole run. The gain of 1.5
+  at DC keeps enough gain at the upper band edge for BLIND on lines with a
+  moderate loss. With a gain of one, BLIND on one channel of our set did not
+  reach THR_BLIND within its budget.
 * The PRBS synchronization tolerates decision errors and an inverted
   equalizer (see "PRBS synchronization"), so SYNC can start before the eye is
   fully open.
@@ -1281,7 +1281,8 @@ in these points:
   DFE along a direction in which the error surface is nearly flat. The FFE
   step is close to the stability limit at the cold AGC gain, where the FFE
   input power is about eight times that of a warm start. DATA runs in gear 3,
-  with steps two to four times those of a warm start at that gain.
+  with steps about four times those of a warm start, the FFE step taken at
+  that gain.
 * MSE_CFG.SHIFT is 8, so lock follows the MSE over about 256 decisions. Over
   64 decisions a burst of DFE decision errors lifts M above THR_LOCK_OFF
   several times per 100,000 symbols even when the equalizer has converged to
@@ -1295,8 +1296,8 @@ agreed training length must cover BLIND, SYNC and the whole of TRAIN_CFG.MIN.
 A hand-over that falls after the far end has changed to data never comes,
 because the MSE of TRAIN then stays near 25 and the link waits in TRAIN
 until its budget runs out. BLIND and SYNC take about 9,300 symbols on the
-worst channel and up to about 28,600 symbols on our set (ch12), so the cold runs
-send 100,000 symbols of PRBS.
+worst channel and up to about 28,600 symbols on our set (ch12), so the cold
+runs send 100,000 symbols of PRBS.
 
 The cold start programs these registers. The others keep the values of a warm
 start.
