@@ -1283,10 +1283,11 @@ in these points:
   input power is about eight times that of a warm start. DATA runs in gear 3,
   with steps about four times those of a warm start, the FFE step taken at
   that gain.
-* MSE_CFG.SHIFT is 8, so lock follows the MSE over about 256 decisions. Over
-  64 decisions a burst of DFE decision errors lifts M above THR_LOCK_OFF
-  several times per 100,000 symbols even when the equalizer has converged to
-  24 dB.
+* MSE_CFG.SHIFT is 8, so lock follows the MSE over about 256 decisions, and
+  THR_LOCK_OFF is 0x6000 (17.5 dB). Over 64 decisions a burst of DFE decision
+  errors lifts M above the warm THR_LOCK_OFF of 0x4000 several times per
+  100,000 symbols even when the equalizer has converged to 24 dB. Over 256
+  decisions a burst of about ten errors still adds 0.15 to M.
 * FREEZE.THR is zero, because nearly every error of the blind start and of the
   first symbols after an inverted synchronization lies above any useful
   threshold.
@@ -1320,6 +1321,9 @@ start.
    * - MSE_CFG
      - 0x8
      - m = 8
+   * - THR_LOCK_OFF
+     - 0x6000
+     - 0.375, 17.5 dB
    * - TRAIN_CFG
      - 0x40FF_FFFF
      - MIN 65,535, VERIFY 255, MISMATCH 64

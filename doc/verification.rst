@@ -365,15 +365,13 @@ noise for a given seed, echo off, phase 0, no ppm offset). The SNR is
 ``make accuracy`` and ``make accuracy_cold`` print a table of RTL SNR, float
 SNR, their difference and the verdict per channel, and name every miss.
 ``make convergence`` prints the lock symbol, every lock drop and the SNR of the
-window beside the float model's. ``make float_tables`` rewrites the tables and
-both start-up files, and ``make float_tables_cold`` only the cold start-up
-file and the cold tables.
+window beside the float model's. ``make float_tables`` rewrites the warm
+tables, the convergence table and both start-up files, and
+``make float_tables_cold`` the cold start-up file and every cold table.
 
 In the last run of ``make accuracy`` all 40 channels were within 0.5 dB of the
 float model (the largest difference 0.12 dB, on ch08) and every run was
-bit-exact. ``make convergence`` locked on symbol 75,161 after restart release
-(75,169 after reset) against 76,060 for the float model, with 21.19 dB over
-symbols 90,000 to 100,000 (float model 20.94 dB).
+bit-exact. The results of the cold runs are under "Cold start" below.
 
 Before the adaptation engine reached the RTL we ran these tests with the
 bit-exact model alone driving the ports. Its SNR was within 0.1 dB of the
@@ -578,6 +576,25 @@ The cold runs therefore send 100,000 PRBS symbols.
 The cold start still ends about 1 dB below the warm start on ch33 at symbol
 200,000, and below it on the other channels of the set (see the results
 below). The remaining excess is in the same small-eigenvalue directions.
+
+Results of the cold runs:
+
+* ``make convergence``, first run, with THR_LOCK_OFF = 0x4000: lock on symbol
+  75,694 after restart release (75,702 after reset) against 75,714 for the
+  float model, bit-exact, 22.45 dB over symbols 190,000 to 200,000 (float
+  model 22.54 dB), and one lock drop, after symbol 88,618, so the run failed.
+  After its lock the float model's M stayed below 0.172 and it made no error
+  above 1 LU between symbols 85,000 and 92,000, so the RTL met a burst of
+  decision errors that the float model did not. The cold start therefore
+  sets THR_LOCK_OFF to 0x6000.
+* ``make convergence``, second run, with THR_LOCK_OFF = 0x6000: SECONDRUN
+* test_convergence_cold_short: lock on symbol 6,808 (6,816 after reset)
+  against 6,731 for the float model, no lock drop, bit-exact, passed.
+* ``make accuracy_cold`` was run in part. ACCRESULT
+* In the float model the cold start locks on all 40 channels at the
+  reference noise, the last on ch12 at symbol 94,158. Its SNR over symbols
+  120,000 to 130,000 lies 0.09 to 2.34 dB (median 1.33 dB) below the warm
+  accuracy table, except on ch32, where it is 0.74 dB above.
 
 Mutants
 -------

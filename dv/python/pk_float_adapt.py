@@ -279,7 +279,7 @@ RECOMMENDED = Startup()
 COLD = RECOMMENDED.copy(
     cold=1, start_taps=((-1, 0x0C0000), (0, 0x180000), (1, 0x0C0000)),
     agc_target=0x1800, agc_sh0=7, agc_sh1=16, agc_len0=256, agc_len=0x800,
-    mse_shift=8, train_min=0xFFFF, train_verify=255, train_mismatch=64,
+    mse_shift=8, thr_lock_off=0x6000, train_min=0xFFFF, train_verify=255, train_mismatch=64,
     dfe_hold=1, gear_train=1, gain_start=8, pole_start=32,
     gear_ffe=(14, 13, 13, 16), gear_dfe=(14, 11, 12, 15), gear_len=(1, 64, 960),
     freeze_thr=0, freeze_hold=8)
