@@ -519,7 +519,8 @@ specification is 0.375, 0.75 and 0.375.
 A second, independent problem was the lock rule. With MSE_CFG.SHIFT = 6 even
 the warm start at this noise drops lock 12 times by symbol 200,000 in the
 float model, on bursts of DFE decision errors. With SHIFT = 8 neither start
-drops lock.
+drops lock in the float model. The rows of the table below all release lock
+at THR_LOCK_OFF = 0x4000.
 
 .. list-table::
    :header-rows: 1
@@ -594,7 +595,9 @@ Results of the cold runs:
 * In the float model the cold start locks on all 40 channels at the
   reference noise, the last on ch12 at symbol 94,158. Its SNR over symbols
   120,000 to 130,000 lies 0.09 to 2.34 dB (median 1.33 dB) below the warm
-  accuracy table, except on ch32, where it is 0.74 dB above.
+  accuracy table, except on ch32, where it is 0.74 dB above. With
+  THR_LOCK_OFF = 0x4000 ch06 and ch10 dropped lock once each, and with 0x6000
+  no channel drops lock.
 
 Mutants
 -------
