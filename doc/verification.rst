@@ -588,10 +588,16 @@ Results of the cold runs:
   above 1 LU between symbols 85,000 and 92,000, so the RTL met a burst of
   decision errors that the float model did not. The cold start therefore
   sets THR_LOCK_OFF to 0x6000.
-* ``make convergence``, second run, with THR_LOCK_OFF = 0x6000: SECONDRUN
+* ``make convergence`` with THR_LOCK_OFF = 0x6000 has not been run to its
+  end, so the target is not shown yet.
 * test_convergence_cold_short: lock on symbol 6,808 (6,816 after reset)
   against 6,731 for the float model, no lock drop, bit-exact, passed.
-* ``make accuracy_cold`` was run in part. ACCRESULT
+* ``make accuracy_cold`` was run on ch00 to ch03 only, with
+  THR_LOCK_OFF = 0x4000, which does not change the SNR of a run without a
+  lock drop. All four were bit-exact, locked on symbols 69,325, 68,881,
+  68,881 and 69,304, did not drop lock, and were within 0.05 dB of the float
+  model (26.75, 27.82, 29.38 and 30.90 dB against 26.80, 27.81, 29.35 and
+  30.90 dB). The other 36 channels were not run, so the target is not shown.
 * In the float model the cold start locks on all 40 channels at the
   reference noise, the last on ch12 at symbol 94,158. Its SNR over symbols
   120,000 to 130,000 lies 0.09 to 2.34 dB (median 1.33 dB) below the warm
