@@ -1772,6 +1772,26 @@ ignore writes.
      - RO
      - 0
      - [31:0] loop integrator I, two's complement, 2^-32 sample per interpolant (about 4295 per ppm), 0 when TR_ENABLE = 0
+   * - 0x0C8
+     - TR_GEAR
+     - RW
+     - 0
+     - [31:0] reserved for the fields of a later release, stored and read back
+   * - 0x0CC
+     - TR_ANCHOR
+     - RW
+     - 0
+     - [31:0] reserved for the fields of a later release, stored and read back
+   * - 0x0D0
+     - EC_ERR
+     - RW
+     - 0
+     - [31:0] reserved for the fields of a later release, stored and read back
+   * - 0x0D4
+     - EC_ERR_GEAR
+     - RW
+     - 0
+     - [31:0] reserved for the fields of a later release, stored and read back
    * - 0x100
      - MSE
      - RO

@@ -8,6 +8,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*seq_tx_level_s1*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*seq_adc_missing_s1*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_ec_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_tr_cfg*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_tr_gear*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*regs_tr_anchor*"
 
 // The rmax in force is read by the monitor's own checker, not by another unit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pk_dfe_top.v" -match "*mon_rmax*"

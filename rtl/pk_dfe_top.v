@@ -191,6 +191,10 @@ module pk_dfe_top #(
   wire [                 PK_REG_W-1:0] regs_freeze;
   wire [                 PK_REG_W-1:0] regs_ec_cfg;
   wire [                 PK_REG_W-1:0] regs_tr_cfg;
+  wire [                 PK_REG_W-1:0] regs_tr_gear;
+  wire [                 PK_REG_W-1:0] regs_tr_anchor;
+  wire [                 PK_REG_W-1:0] regs_ec_err;
+  wire [                 PK_REG_W-1:0] regs_ec_err_gear;
   wire                                 regs_ec_rd;
   wire                                 regs_ec_wr;
   wire [              PK_EC_IDX_W-1:0] regs_ec_idx;
@@ -269,6 +273,8 @@ module pk_dfe_top #(
           .tx_valid     (seq_tx_valid_s1),
           .tx_level     (seq_tx_level_s1),
           .cfg_ec       (regs_ec_cfg),
+          .cfg_ec_err   (regs_ec_err),
+          .cfg_ec_err_gear(regs_ec_err_gear),
           .regs_ec_rd   (regs_ec_rd),
           .regs_ec_wr   (regs_ec_wr),
           .regs_ec_idx  (regs_ec_idx),
@@ -335,6 +341,8 @@ module pk_dfe_top #(
           .dfe_z_loop  (dfe_z_loop),
           .dfe_fb_level(dfe_fb_level),
           .cfg_tr      (regs_tr_cfg),
+          .cfg_tr_gear (regs_tr_gear),
+          .cfg_tr_anchor(regs_tr_anchor),
           .tr_status   (tr_status),
           .tr_ip_valid (tr_ip_valid),
           .tr_ip_value (tr_ip_value),
@@ -644,6 +652,10 @@ module pk_dfe_top #(
       .regs_freeze        (regs_freeze),
       .regs_ec_cfg        (regs_ec_cfg),
       .regs_tr_cfg        (regs_tr_cfg),
+      .regs_tr_gear       (regs_tr_gear),
+      .regs_tr_anchor     (regs_tr_anchor),
+      .regs_ec_err        (regs_ec_err),
+      .regs_ec_err_gear   (regs_ec_err_gear),
       .regs_ec_rd         (regs_ec_rd),
       .regs_ec_wr         (regs_ec_wr),
       .regs_ec_idx        (regs_ec_idx),

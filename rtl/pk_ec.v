@@ -9,6 +9,8 @@ module pk_ec (
     tx_valid,
     tx_level,
     cfg_ec,
+    cfg_ec_err,
+    cfg_ec_err_gear,
     regs_ec_rd,
     regs_ec_wr,
     regs_ec_idx,
@@ -62,6 +64,8 @@ module pk_ec (
   // Bits [3:2] of EC_CFG are reserved.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CFG_W-1:0] cfg_ec;
+  input wire [CFG_W-1:0] cfg_ec_err;  // not used yet
+  input wire [CFG_W-1:0] cfg_ec_err_gear;  // not used yet
   /* verilator lint_on UNUSEDSIGNAL */
   input wire regs_ec_rd;
   input wire regs_ec_wr;

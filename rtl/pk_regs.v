@@ -55,6 +55,10 @@ module pk_regs #(
     regs_freeze,
     regs_ec_cfg,
     regs_tr_cfg,
+    regs_tr_gear,
+    regs_tr_anchor,
+    regs_ec_err,
+    regs_ec_err_gear,
     regs_ec_rd,
     regs_ec_wr,
     regs_ec_idx,
@@ -168,6 +172,10 @@ module pk_regs #(
   output wire [PK_REG_W-1:0] regs_freeze;
   output wire [PK_REG_W-1:0] regs_ec_cfg;
   output wire [PK_REG_W-1:0] regs_tr_cfg;
+  output wire [PK_REG_W-1:0] regs_tr_gear;
+  output wire [PK_REG_W-1:0] regs_tr_anchor;
+  output wire [PK_REG_W-1:0] regs_ec_err;
+  output wire [PK_REG_W-1:0] regs_ec_err_gear;
 
   // ECHO COEFFICIENT WINDOW
   output wire regs_ec_rd;
@@ -320,6 +328,10 @@ module pk_regs #(
   reg [PK_REG_W-1:0] regs_freeze_q;
   reg [PK_REG_W-1:0] regs_ec_cfg_q;
   reg [PK_REG_W-1:0] regs_tr_cfg_q;
+  reg [PK_REG_W-1:0] regs_tr_gear_q;
+  reg [PK_REG_W-1:0] regs_tr_anchor_q;
+  reg [PK_REG_W-1:0] regs_ec_err_q;
+  reg [PK_REG_W-1:0] regs_ec_err_gear_q;
 
   // EVENTS, CAUSES AND REQUEST HISTORY
   reg [PK_EVT_W-1:0] regs_event_q;
@@ -478,6 +490,10 @@ module pk_regs #(
       PK_REG_FREEZE: regs_rd_word = regs_freeze_q;
       PK_REG_EC_CFG: regs_rd_word = regs_ec_cfg_q;
       PK_REG_TR_CFG: regs_rd_word = regs_tr_cfg_q;
+      PK_REG_TR_GEAR: regs_rd_word = regs_tr_gear_q;
+      PK_REG_TR_ANCHOR: regs_rd_word = regs_tr_anchor_q;
+      PK_REG_EC_ERR: regs_rd_word = regs_ec_err_q;
+      PK_REG_EC_ERR_GEAR: regs_rd_word = regs_ec_err_gear_q;
       PK_REG_TR_STATUS: begin
         regs_read_only = 1'b1;
         regs_rd_word   = tr_status;
@@ -573,6 +589,10 @@ module pk_regs #(
       regs_freeze_q <= {PK_REG_W{1'b0}};
       regs_ec_cfg_q <= {PK_REG_W{1'b0}};
       regs_tr_cfg_q <= {PK_REG_W{1'b0}};
+      regs_tr_gear_q <= PK_TR_GEAR_RESET;
+      regs_tr_anchor_q <= PK_TR_ANCHOR_RESET;
+      regs_ec_err_q <= PK_EC_ERR_RESET;
+      regs_ec_err_gear_q <= PK_EC_ERR_GEAR_RESET;
     end else if (regs_wr_ok) begin
       case (regs_addr)
         PK_REG_CTRL: regs_ctrl_q <= pwdata[PK_CTRL_W-1:0];
@@ -610,6 +630,10 @@ module pk_regs #(
         PK_REG_FREEZE: regs_freeze_q <= pwdata & PK_FREEZE_MASK;
         PK_REG_EC_CFG: regs_ec_cfg_q <= pwdata & PK_EC_CFG_MASK;
         PK_REG_TR_CFG: regs_tr_cfg_q <= pwdata & PK_TR_CFG_MASK;
+        PK_REG_TR_GEAR: regs_tr_gear_q <= pwdata & PK_TR_GEAR_MASK;
+        PK_REG_TR_ANCHOR: regs_tr_anchor_q <= pwdata & PK_TR_ANCHOR_MASK;
+        PK_REG_EC_ERR: regs_ec_err_q <= pwdata & PK_EC_ERR_MASK;
+        PK_REG_EC_ERR_GEAR: regs_ec_err_gear_q <= pwdata & PK_EC_ERR_GEAR_MASK;
         default: ;
       endcase
     end
@@ -762,6 +786,10 @@ module pk_regs #(
   assign regs_freeze = regs_freeze_q;
   assign regs_ec_cfg = regs_ec_cfg_q;
   assign regs_tr_cfg = regs_tr_cfg_q;
+  assign regs_tr_gear = regs_tr_gear_q;
+  assign regs_tr_anchor = regs_tr_anchor_q;
+  assign regs_ec_err = regs_ec_err_q;
+  assign regs_ec_err_gear = regs_ec_err_gear_q;
   assign regs_budget = {
     regs_budget_data_q,
     regs_budget_train_q,

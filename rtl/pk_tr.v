@@ -5,6 +5,8 @@ module pk_tr (
     dp_restart,
     cfg_cursor,
     cfg_tr,
+    cfg_tr_gear,
+    cfg_tr_anchor,
     lc_valid,
     lc_sample,
     dec_strobe,
@@ -31,6 +33,8 @@ module pk_tr (
   input wire [PK_CURSOR_W-1:0] cfg_cursor;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PK_REG_W-1:0] cfg_tr;  // reserved bits unused
+  input wire [PK_REG_W-1:0] cfg_tr_gear;  // not used yet
+  input wire [PK_REG_W-1:0] cfg_tr_anchor;  // not used yet
   /* verilator lint_on UNUSEDSIGNAL */
   input wire lc_valid;
   input wire [PK_SMP_W-1:0] lc_sample;

@@ -45,6 +45,10 @@ package pk_ref_pkg;
   localparam int unsigned R_EC_CFG = 'h0BC;
   localparam int unsigned R_TR_CFG = 'h0C0;
   localparam int unsigned R_TR_STATUS = 'h0C4;
+  localparam int unsigned R_TR_GEAR = 'h0C8;
+  localparam int unsigned R_TR_ANCHOR = 'h0CC;
+  localparam int unsigned R_EC_ERR = 'h0D0;
+  localparam int unsigned R_EC_ERR_GEAR = 'h0D4;
   localparam int unsigned R_MSE = 'h100;
   localparam int unsigned R_SNR = 'h104;
   localparam int unsigned R_GOOD_MSE = 'h108;
@@ -491,6 +495,10 @@ package pk_ref_pkg;
       add_cfg(R_FREEZE, 0, 32'h0FFF_0FFF);
       add_cfg(R_EC_CFG, 0, 32'hFFFF_FFFF);
       add_cfg(R_TR_CFG, 0, 32'hFFFF_FFFF);
+      add_cfg(R_TR_GEAR, 0, 32'hFFFF_FFFF);
+      add_cfg(R_TR_ANCHOR, 0, 32'hFFFF_FFFF);
+      add_cfg(R_EC_ERR, 0, 32'hFFFF_FFFF);
+      add_cfg(R_EC_ERR_GEAR, 0, 32'hFFFF_FFFF);
     endfunction
 
     function bit [31:0] c(int unsigned a);
@@ -516,7 +524,7 @@ package pk_ref_pkg;
 
     function bit is_mapped(int unsigned a);
       if (a <= R_BUDGET_DATA) return 1;
-      if (a >= R_ADAPT_CFG && a <= R_TR_STATUS) return 1;
+      if (a >= R_ADAPT_CFG && a <= R_EC_ERR_GEAR) return 1;
       if (a >= R_MSE && a <= R_GOOD_MSE) return 1;
       if (is_cnt(a) || is_shadow(a)) return 1;
       if (ec_enable != 0 && is_ec_coef(a)) return 1;

@@ -170,7 +170,7 @@ task automatic test_apb_errors();
       'h084,
       'h090,
       'h09C,
-      'h0C8,
+      'h0D8,
       'h0FC,
       'h10C,
       'h13C,

@@ -63,6 +63,10 @@ localparam [11:0] PK_REG_FREEZE = 12'h0B8;
 localparam [11:0] PK_REG_EC_CFG = 12'h0BC;
 localparam [11:0] PK_REG_TR_CFG = 12'h0C0;
 localparam [11:0] PK_REG_TR_STATUS = 12'h0C4;
+localparam [11:0] PK_REG_TR_GEAR = 12'h0C8;
+localparam [11:0] PK_REG_TR_ANCHOR = 12'h0CC;
+localparam [11:0] PK_REG_EC_ERR = 12'h0D0;
+localparam [11:0] PK_REG_EC_ERR_GEAR = 12'h0D4;
 
 // MEASUREMENTS
 localparam [11:0] PK_REG_MSE = 12'h100;
@@ -259,6 +263,12 @@ localparam integer PK_TR_MU0_LSB = 24;  // phase after restart, U8F8
 localparam integer PK_TR_MU0_W = 8;
 localparam [31:0] PK_TR_CFG_MASK = 32'hFF01_1F1F;
 
+// TIMING LOOP GEAR AND ANCHOR FIELDS
+localparam [31:0] PK_TR_GEAR_MASK = 32'hFFFF_FFFF;
+localparam [31:0] PK_TR_GEAR_RESET = 32'h0000_0000;
+localparam [31:0] PK_TR_ANCHOR_MASK = 32'hFFFF_FFFF;
+localparam [31:0] PK_TR_ANCHOR_RESET = 32'h0000_0000;
+
 // ECHO CANCELLER FIELDS
 localparam integer PK_EC_CFG_ADAPT_EN = 0;
 localparam integer PK_EC_CFG_FREEZE = 1;
@@ -271,6 +281,12 @@ localparam integer PK_EC_CFG_LEN1_LSB = 24;
 localparam integer PK_EC_CFG_LEN_W = 8;
 localparam integer PK_EC_GEAR_UNIT = 1024;  // updated samples per unit of gear length
 localparam [31:0] PK_EC_CFG_MASK = 32'hFFFF_FFF3;
+
+// ECHO CANCELLER ERROR SOURCE FIELDS
+localparam [31:0] PK_EC_ERR_MASK = 32'hFFFF_FFFF;
+localparam [31:0] PK_EC_ERR_RESET = 32'h0000_0000;
+localparam [31:0] PK_EC_ERR_GEAR_MASK = 32'hFFFF_FFFF;
+localparam [31:0] PK_EC_ERR_GEAR_RESET = 32'h0000_0000;
 
 // verilator lint_on VARHIDDEN
 // verilator lint_on UNUSEDPARAM

@@ -71,6 +71,10 @@
 #define PK_REG_EC_CFG 0x0BCu
 #define PK_REG_TR_CFG 0x0C0u
 #define PK_REG_TR_STATUS 0x0C4u
+#define PK_REG_TR_GEAR 0x0C8u
+#define PK_REG_TR_ANCHOR 0x0CCu
+#define PK_REG_EC_ERR 0x0D0u
+#define PK_REG_EC_ERR_GEAR 0x0D4u
 
 /* TR_CFG AND TR_STATUS, the integrator in 2^-32 sample per interpolant */
 #define PK_TR_KP_LSB 0u
@@ -84,6 +88,16 @@
 #define PK_TR_CFG_KI_MASK 0x00001F00u
 #define PK_TR_CFG_EN_MASK 0x00010000u
 #define PK_TR_CFG_MU0_MASK 0xFF000000u
+
+/* TR_GEAR, TR_ANCHOR, EC_ERR AND EC_ERR_GEAR, stored and read back */
+#define PK_TR_GEAR_MASK 0xFFFFFFFFu
+#define PK_TR_GEAR_RESET 0x00000000u
+#define PK_TR_ANCHOR_MASK 0xFFFFFFFFu
+#define PK_TR_ANCHOR_RESET 0x00000000u
+#define PK_EC_ERR_MASK 0xFFFFFFFFu
+#define PK_EC_ERR_RESET 0x00000000u
+#define PK_EC_ERR_GEAR_MASK 0xFFFFFFFFu
+#define PK_EC_ERR_GEAR_RESET 0x00000000u
 
 /* MEASUREMENTS */
 #define PK_REG_MSE 0x100u

@@ -53,6 +53,8 @@ module tb_ec;
       .tx_valid     (tx_valid),
       .tx_level     (tx_level),
       .cfg_ec       (cfg_ec),
+      .cfg_ec_err   (32'd0),
+      .cfg_ec_err_gear(32'd0),
       .regs_ec_rd   (regs_ec_rd),
       .regs_ec_wr   (regs_ec_wr),
       .regs_ec_idx  (regs_ec_idx),

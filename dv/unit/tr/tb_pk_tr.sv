@@ -60,6 +60,8 @@ module tb_pk_tr;
       .dp_restart  (dp_restart),
       .cfg_cursor  (cfg_cursor),
       .cfg_tr      (cfg_tr),
+      .cfg_tr_gear (32'd0),
+      .cfg_tr_anchor(32'd0),
       .lc_valid    (lc_valid),
       .lc_sample   (lc_sample),
       .dec_strobe  (dec_strobe),
