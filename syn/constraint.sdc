@@ -34,5 +34,8 @@ set_load 4 $data_outputs
 # rst_n asserts at once and is released through the two-flop synchronizer, so
 # no path from the port is timed. In a run of a single unit the port stands for
 # the synchronized reset, whose recovery check belongs to the whole block after
-# the reset tree is built.
-set_false_path -from [get_ports rst_n]
+# the reset tree is built. A piece without a reset port has nothing to except.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}

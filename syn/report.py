@@ -1,16 +1,17 @@
+import glob
 import json
 import os
 import re
 import sys
 
-# Reads the stock flow's statistics and metrics and fails on a missing,
+# Reads the stock flow's statistics, metrics and logs, and fails on a missing,
 # unparsed or failing figure.
-# Usage: report.py synth|pnr REPORT_DIR LOG_DIR, or report.py sta REPORT_DIR STA_LOG
+# Usage: report.py synth REPORT_DIR LOG_DIR, report.py pnr REPORT_DIR LOG_DIR WORK_DIR,
+# or report.py sta REPORT_DIR STA_LOG
 
-STAGES = {
-    "synth": ("3_5_place_dp.json", "detailedplace"),
-    "pnr": ("6_report.json", "finish"),
-}
+CORNERS = ["WC", "BC"]
+CHECKS = ["setup", "hold"]
+SLACK_KINDS = ["all", "reg2reg", "in2reg", "reg2out", "in2out"]
 
 
 def fail(message):
@@ -18,10 +19,14 @@ def fail(message):
     sys.exit(1)
 
 
-def cell_counts(report_dir):
-    path = os.path.join(report_dir, "synth_stat.txt")
+def need(path):
     if not os.path.exists(path):
         fail("missing " + path)
+    return path
+
+
+def cell_counts(report_dir):
+    path = need(os.path.join(report_dir, "synth_stat.txt"))
     cells = flops = None
     for line in open(path):
         fields = line.split()
@@ -34,13 +39,8 @@ def cell_counts(report_dir):
     return cells, flops
 
 
-def metrics(log_dir, name, stage):
-    path = os.path.join(log_dir, name)
-    if not os.path.exists(path):
-        fail("missing " + path)
-    data = json.load(open(path))
-    keys = ["timing__setup__ws", "timing__setup__tns", "timing__hold__ws", "timing__hold__tns",
-            "design__instance__count"]
+def metrics(path, stage, keys):
+    data = json.load(open(need(path)))
     values = {}
     for key in keys:
         full = stage + "__" + key
@@ -50,28 +50,43 @@ def metrics(log_dir, name, stage):
     return values
 
 
-def route_drc(log_dir):
-    path = os.path.join(log_dir, "5_2_route.json")
-    if not os.path.exists(path):
-        fail("missing " + path)
-    data = json.load(open(path))
-    count = data.get("detailedroute__route__drc_errors")
-    if not isinstance(count, int):
-        fail("no detailedroute__route__drc_errors in " + path)
-    return count
+# STA LOG OF SYNTH_STA
+
+def corner_line(fields, path, line, corners):
+    # CORNER <corner> <check> <slack> <from> <to>, or CORNER <corner> <check> none
+    if len(fields) < 4 or fields[1] not in CORNERS or fields[2] not in CHECKS:
+        fail("unparsed line in %s: %s" % (path, line.strip()))
+    key = (fields[1], fields[2])
+    if len(fields) == 4 and fields[3] == "none":
+        corners[key] = None
+        return
+    if len(fields) != 6:
+        fail("unparsed line in %s: %s" % (path, line.strip()))
+    try:
+        corners[key] = (float(fields[3]), fields[4], fields[5])
+    except ValueError:
+        fail("unparsed line in %s: %s" % (path, line.strip()))
 
 
-SLACK_KINDS = ["all", "reg2reg", "in2reg", "reg2out", "in2out"]
+def check_corners(corners, path):
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in corners:
+                fail("no %s %s slack in %s" % (corner, check, path))
+            if corners[(corner, check)] is None:
+                fail("no timed %s path at %s in %s" % (check, corner, path))
 
 
 def sta_slacks(path):
-    if not os.path.exists(path):
-        fail("missing " + path)
     slacks = {}
-    for line in open(path):
+    corners = {}
+    for line in open(need(path)):
+        fields = line.split()
+        if line.startswith("CORNER "):
+            corner_line(fields, path, line, corners)
+            continue
         if not line.startswith("SLACK "):
             continue
-        fields = line.split()
         if len(fields) == 3 and fields[2] == "none" and fields[1] in SLACK_KINDS:
             slacks[fields[1]] = None
             continue
@@ -86,12 +101,13 @@ def sta_slacks(path):
             fail("no %s slack in %s" % (kind, path))
     if slacks["all"] is None:
         fail("no timed path in " + path)
-    return slacks
+    check_corners(corners, path)
+    return slacks, corners
 
 
 def report_sta(report_dir, sta_log):
     cells, flops = cell_counts(report_dir)
-    slacks = sta_slacks(sta_log)
+    slacks, corners = sta_slacks(sta_log)
     print("after synthesis: %d cells, %d flops" % (cells, flops))
     print("setup slack at WC before placement, no wires:")
     for kind in SLACK_KINDS:
@@ -99,7 +115,129 @@ def report_sta(report_dir, sta_log):
             print("  %-8s no path" % kind)
         else:
             print("  %-8s %8.1f ps  %s -> %s" % ((kind,) + slacks[kind]))
-    if slacks["all"][0] < 0:
+    print("worst slack per corner, ideal clock, no wires (hold before repair):")
+    for corner in CORNERS:
+        for check in CHECKS:
+            print("  %s %-5s %8.1f ps  %s -> %s" % ((corner, check) + corners[(corner, check)]))
+    status = 0
+    for corner in CORNERS:
+        if corners[(corner, "setup")][0] < 0:
+            print("FAIL negative setup slack at " + corner)
+            status = 1
+    print("PASS" if status == 0 else "FAIL")
+    sys.exit(status)
+
+
+# PLACED AND ROUTED RUNS
+
+def route_drc(log_dir):
+    path = need(os.path.join(log_dir, "5_2_route.json"))
+    count = json.load(open(path)).get("detailedroute__route__drc_errors")
+    if not isinstance(count, int):
+        fail("no detailedroute__route__drc_errors in " + path)
+    return count
+
+
+def corner_log(log_dir):
+    path = need(os.path.join(log_dir, "corners.log"))
+    corners = {}
+    unrouted = None
+    for line in open(path):
+        fields = line.split()
+        if line.startswith("CORNER "):
+            corner_line(fields, path, line, corners)
+        elif line.startswith("UNROUTED "):
+            if len(fields) != 2 or not fields[1].isdigit():
+                fail("unparsed line in %s: %s" % (path, line.strip()))
+            unrouted = int(fields[1])
+    check_corners(corners, path)
+    if unrouted is None:
+        fail("no unrouted net count in " + path)
+    return corners, unrouted
+
+
+ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\.")
+
+
+def flow_seconds(log_dir):
+    # Every step of the flow logs its own wall time
+    total = 0.0
+    steps = 0
+    for path in sorted(glob.glob(os.path.join(log_dir, "*.log"))):
+        for line in open(path, errors="replace"):
+            match = ELAPSED.match(line)
+            if not match:
+                continue
+            seconds = 0.0
+            try:
+                for part in match.group(1).split(":"):
+                    seconds = seconds * 60 + float(part)
+            except ValueError:
+                fail("unparsed line in %s: %s" % (path, line.strip()))
+            total += seconds
+            steps += 1
+    if steps == 0:
+        fail("no step time in " + log_dir)
+    return total
+
+
+def read_word(path):
+    words = open(need(path)).read().split()
+    if len(words) != 1:
+        fail("unparsed " + path)
+    return words[0]
+
+
+def report_pnr(report_dir, log_dir, work_dir):
+    cells, flops = cell_counts(report_dir)
+    finish = metrics(os.path.join(log_dir, "6_report.json"), "finish",
+                     ["design__instance__count", "design__instance__area"])
+    drc = route_drc(log_dir)
+    corners, unrouted = corner_log(log_dir)
+    seconds = flow_seconds(log_dir)
+    commit = read_word(os.path.join(work_dir, "commit"))
+    print("after synthesis: %d cells, %d flops" % (cells, flops))
+    print("routed: %d instances, %.1f um2 of cells" % (
+        finish["design__instance__count"], finish["design__instance__area"]))
+    for corner in CORNERS:
+        for check in CHECKS:
+            print("  %s %-5s %8.1f ps  %s -> %s" % ((corner, check) + corners[(corner, check)]))
+    print("router DRC violations: %d" % drc)
+    print("unrouted nets: %d" % unrouted)
+    print("flow time: %.0f min, RTL commit %s" % (seconds / 60, commit))
+    row = [os.path.basename(os.path.normpath(work_dir)), str(cells), str(flops),
+           "%.0f" % finish["design__instance__area"]]
+    row += ["%.1f" % corners[(corner, check)][0] for corner in CORNERS for check in CHECKS]
+    row += [str(drc), "%.0f" % (seconds / 60), commit]
+    open(os.path.join(work_dir, "pnr.row"), "w").write(" ".join(row) + "\n")
+    status = 0
+    for corner in CORNERS:
+        for check in CHECKS:
+            if corners[(corner, check)][0] < 0:
+                print("FAIL negative %s slack at %s" % (check, corner))
+                status = 1
+    if drc != 0:
+        print("FAIL router DRC violations")
+        status = 1
+    if unrouted != 0:
+        print("FAIL unrouted nets")
+        status = 1
+    print("PASS" if status == 0 else "FAIL")
+    sys.exit(status)
+
+
+def report_synth(report_dir, log_dir):
+    cells, flops = cell_counts(report_dir)
+    values = metrics(os.path.join(log_dir, "3_5_place_dp.json"), "detailedplace",
+                     ["timing__setup__ws", "timing__setup__tns", "timing__hold__ws",
+                      "timing__hold__tns", "design__instance__count"])
+    print("after synthesis: %d cells, %d flops" % (cells, flops))
+    print("detailedplace, worst of the WC and BC corners: setup slack %.1f ps (TNS %.1f), "
+          "hold slack %.1f ps (TNS %.1f), %d instances" % (
+              values["timing__setup__ws"], values["timing__setup__tns"],
+              values["timing__hold__ws"], values["timing__hold__tns"],
+              values["design__instance__count"]))
+    if values["timing__setup__ws"] < 0 or values["timing__hold__ws"] < 0:
         print("FAIL negative slack")
         sys.exit(1)
     print("PASS")
@@ -107,33 +245,15 @@ def report_sta(report_dir, sta_log):
 
 
 def main():
-    if len(sys.argv) == 4 and sys.argv[1] == "sta":
-        report_sta(sys.argv[2], sys.argv[3])
-    if len(sys.argv) != 4 or sys.argv[1] not in STAGES:
-        fail("usage: report.py synth|pnr REPORT_DIR LOG_DIR, or report.py sta REPORT_DIR STA_LOG")
-    step, report_dir, log_dir = sys.argv[1:]
-    cells, flops = cell_counts(report_dir)
-    name, stage = STAGES[step]
-    values = metrics(log_dir, name, stage)
-    print("after synthesis: %d cells, %d flops" % (cells, flops))
-    print("%s, worst of the WC and BC corners: setup slack %.1f ps (TNS %.1f), "
-          "hold slack %.1f ps (TNS %.1f), %d instances" % (
-              stage, values["timing__setup__ws"], values["timing__setup__tns"],
-              values["timing__hold__ws"], values["timing__hold__tns"],
-              values["design__instance__count"]))
-    status = 0
-    if values["timing__setup__ws"] < 0 or values["timing__hold__ws"] < 0:
-        print("FAIL negative slack")
-        status = 1
-    if step == "pnr":
-        drc = route_drc(log_dir)
-        print("router DRC violations: %d" % drc)
-        if drc != 0:
-            print("FAIL router DRC violations")
-            status = 1
-    if status == 0:
-        print("PASS")
-    sys.exit(status)
+    args = sys.argv[1:]
+    if len(args) == 3 and args[0] == "sta":
+        report_sta(args[1], args[2])
+    elif len(args) == 3 and args[0] == "synth":
+        report_synth(args[1], args[2])
+    elif len(args) == 4 and args[0] == "pnr":
+        report_pnr(args[1], args[2], args[3])
+    fail("usage: report.py synth REPORT_DIR LOG_DIR, report.py pnr REPORT_DIR LOG_DIR WORK_DIR, "
+         "or report.py sta REPORT_DIR STA_LOG")
 
 
 if __name__ == "__main__":

@@ -1,11 +1,14 @@
-# Setup timing of the synthesized netlist at the slow corner, before placement.
-set libs $::env(STA_LIBS)
+# Timing of the synthesized netlist at both corners, before placement.
 set netlist $::env(STA_NETLIST)
 set top $::env(STA_TOP)
 set sdc $::env(STA_SDC)
 
-foreach lib $libs {
-  read_liberty $lib
+define_corners WC BC
+foreach lib $::env(STA_LIBS) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(STA_FAST_LIBS) {
+  read_liberty -corner BC $lib
 }
 read_verilog $netlist
 link_design $top
@@ -31,18 +34,23 @@ proc path_line {label path_end} {
 }
 
 # SUMMARY
-path_line "SLACK all" [lindex [find_timing_paths -path_delay max] 0]
-path_line "SLACK reg2reg" [lindex [find_timing_paths -path_delay max \
+path_line "SLACK all" [lindex [find_timing_paths -path_delay max -corner WC] 0]
+path_line "SLACK reg2reg" [lindex [find_timing_paths -path_delay max -corner WC \
   -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]
-path_line "SLACK in2reg" [lindex [find_timing_paths -path_delay max \
+path_line "SLACK in2reg" [lindex [find_timing_paths -path_delay max -corner WC \
   -from [all_inputs -no_clocks] -to [all_registers -data_pins]] 0]
-path_line "SLACK reg2out" [lindex [find_timing_paths -path_delay max \
+path_line "SLACK reg2out" [lindex [find_timing_paths -path_delay max -corner WC \
   -from [all_registers -clock_pins] -to [all_outputs]] 0]
-path_line "SLACK in2out" [lindex [find_timing_paths -path_delay max \
+path_line "SLACK in2out" [lindex [find_timing_paths -path_delay max -corner WC \
   -from [all_inputs -no_clocks] -to [all_outputs]] 0]
+foreach corner {WC BC} {
+  path_line "CORNER $corner setup" [lindex [find_timing_paths -path_delay max -corner $corner] 0]
+  path_line "CORNER $corner hold" [lindex [find_timing_paths -path_delay min -corner $corner] 0]
+}
 report_tns -digits 1
 
 # DETAIL
-report_checks -path_delay max -fields {fanout} -digits 1
-report_checks -path_delay max -group_path_count 100 -endpoint_path_count 1 \
+report_checks -path_delay max -corner WC -fields {fanout} -digits 1
+report_checks -path_delay min -corner BC -digits 1
+report_checks -path_delay max -corner WC -group_path_count 100 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -format end -digits 1
