@@ -156,6 +156,45 @@ def corner_log(log_dir):
     return corners, unrouted
 
 
+PORT_DECL = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay \S+ -clock \[get_clocks \{clk\}\] -(min|max) "
+                        r"-add_delay \[get_ports \{([^}]+)\}\]$")
+
+
+def port_delays(results_dir):
+    # Every port bit but the clock needs a minimum and a maximum delay, and
+    # rst_n, where there is one, needs its false path.
+    netlist = need(os.path.join(results_dir, "6_final.v"))
+    sdc = need(os.path.join(results_dir, "6_final.sdc"))
+    ports = {}
+    for line in open(netlist):
+        match = PORT_DECL.match(line)
+        if not match:
+            continue
+        direction, msb, lsb, name = match.groups()
+        if msb is None:
+            ports[name] = direction
+        else:
+            for bit in range(min(int(msb), int(lsb)), max(int(msb), int(lsb)) + 1):
+                ports["%s[%d]" % (name, bit)] = direction
+    if "clk" not in ports:
+        fail("no clk port in " + netlist)
+    del ports["clk"]
+    seen = set()
+    text = open(sdc).read()
+    for line in text.splitlines():
+        match = PORT_DELAY.match(line)
+        if match:
+            seen.add(match.groups())
+    missing = [(name, kind) for name, direction in sorted(ports.items()) for kind in ("min", "max")
+               if (direction, kind, name) not in seen]
+    if missing:
+        fail("%d port delays missing in %s, first %s -%s" % ((len(missing), sdc) + missing[0]))
+    if "rst_n" in ports and not re.search(r"set_false_path\\?\s+-from \[get_ports \{rst_n\}\]", text):
+        fail("no false path from rst_n in " + sdc)
+    return len(ports)
+
+
 ELAPSED = re.compile(r"^Elapsed time: ([0-9:.]+)\[h:\]min:sec\.")
 
 
@@ -196,12 +235,14 @@ def report_pnr(report_dir, log_dir, work_dir):
     corners, unrouted = corner_log(log_dir)
     seconds = flow_seconds(log_dir)
     commit = read_word(os.path.join(work_dir, "commit"))
+    ports = port_delays(report_dir.replace("/reports/", "/results/"))
     print("after synthesis: %d cells, %d flops" % (cells, flops))
     print("routed: %d instances, %.1f um2 of cells" % (
         finish["design__instance__count"], finish["design__instance__area"]))
     for corner in CORNERS:
         for check in CHECKS:
             print("  %s %-5s %8.1f ps  %s -> %s" % ((corner, check) + corners[(corner, check)]))
+    print("ports with minimum and maximum delays: %d, clock apart" % ports)
     print("router DRC violations: %d" % drc)
     print("unrouted nets: %d" % unrouted)
     print("flow time: %.0f min, RTL commit %s" % (seconds / 60, commit))
