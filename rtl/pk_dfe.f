@@ -23,6 +23,7 @@ rtl/pk_mon_region.v
 rtl/pk_mon_recip.v
 rtl/pk_mon_project.v
 rtl/pk_mon_prop.v
+rtl/pk_mon_bank.v
 rtl/pk_mon.v
 rtl/pk_seq_mse.v
 rtl/pk_seq.v

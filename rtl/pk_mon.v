@@ -90,7 +90,7 @@ module pk_mon #(
   input wire [WR_LANES*PK_BANK_AW-1:0] adapt_wr_idx;
   input wire [WR_LANES*PK_WORD_W-1:0] adapt_wr_data;
   input wire adapt_prop;
-  output reg [PK_BANK_W-1:0] mon_bank_a;
+  output wire [PK_BANK_W-1:0] mon_bank_a;
   output reg [PK_FFE_TAPS-1:0] mon_ffe_mask;
   output reg [PK_DFE_TAPS-1:0] mon_dfe_mask;
   output reg [PK_REG_W-1:0] mon_tail_cfg;
@@ -107,7 +107,7 @@ module pk_mon #(
   output reg mon_snap_valid;
   output reg [PK_MSE_W-1:0] mon_good_mse;
   output wire mon_capture_take;
-  output reg [PK_BANK_W-1:0] mon_capture_bank;
+  output wire [PK_BANK_W-1:0] mon_capture_bank;
   output wire mon_bnd;
   output wire mon_rb_land;
   output wire mon_prop_take;
@@ -232,18 +232,9 @@ module pk_mon #(
   wire mon_rmax_land;
 
   // BANKS
-  reg [PK_BANK_W-1:0] mon_bank_p;
-  reg [PK_BANK_W-1:0] mon_bank_c;
-  reg [PK_BANK_W-1:0] mon_bank_g;
-  reg [PK_BANK_W-1:0] mon_a_proj;
-  reg [PK_BANK_W-1:0] mon_c_proj;
-  reg [PK_BANK_W-1:0] mon_g_proj;
-  reg [PK_BANK_W-1:0] mon_a_next;
-  reg [PK_BANK_W-1:0] mon_p_write;
-  wire [PK_BANK_W-1:0] mon_c_next;
-  wire [PK_BANK_W-1:0] mon_g_next;
-  wire mon_c_load;
-  wire mon_g_load;
+  wire [POLES_W-1:0] mon_p_poles;
+  wire [POLES_W-1:0] mon_c_poles;
+  wire [POLES_W-1:0] mon_g_poles;
 
   // BOUNDARY
   // There are no symbols in restart, so a window cut by it has no boundary.
@@ -336,7 +327,7 @@ module pk_mon #(
       .rst_n    (rst_n),
       .in_clear (mon_edge),
       .in_start (adapt_prop),
-      .in_poles (mon_bank_p[POLE_LSB+:POLES_W]),
+      .in_poles (mon_p_poles),
       .in_rmax  (mon_rmax),
       .in_rsq   (mon_rsq_q),
       .in_k2m1  (mon_k2m1_q),
@@ -466,8 +457,8 @@ module pk_mon #(
   always @(*) begin
     case (mon_lane_sel)
       LANE_A:  mon_lane_in = mon_bank_a[POLE_LSB+:POLES_W];
-      LANE_C:  mon_lane_in = mon_bank_c[POLE_LSB+:POLES_W];
-      default: mon_lane_in = mon_bank_g[POLE_LSB+:POLES_W];
+      LANE_C:  mon_lane_in = mon_c_poles;
+      default: mon_lane_in = mon_g_poles;
     endcase
   end
 
@@ -543,105 +534,37 @@ module pk_mon #(
     end
   end
 
-  // BANK EVENTS IN ORDER
-  // Event 1: a copy that failed its retest gets zero poles.
-  always @(*) begin
-    mon_a_proj = mon_bank_a;
-    mon_c_proj = mon_bank_c;
-    mon_g_proj = mon_bank_g;
-    if (mon_rmax_land) begin
-      mon_a_proj[POLE_LSB+:POLES_W] = mon_res_pass[LANE_A] ?
-          mon_res_poles[LANE_A*POLES_W+:POLES_W] : {POLES_W{1'b0}};
-      mon_c_proj[POLE_LSB+:POLES_W] = mon_res_pass[LANE_C] ?
-          mon_res_poles[LANE_C*POLES_W+:POLES_W] : {POLES_W{1'b0}};
-      mon_g_proj[POLE_LSB+:POLES_W] = mon_res_pass[LANE_G] ?
-          mon_res_poles[LANE_G*POLES_W+:POLES_W] : {POLES_W{1'b0}};
-    end
-  end
-
-  // Events 2 to 5. S takes A at the boundary edge itself, as it stands
-  // before the proposal, and P takes A after all of them.
-  always @(*) begin
-    mon_capture_bank = mon_a_proj;
-    if (mon_rb_land) begin
-      mon_capture_bank = mon_g_proj;
-    end
-    if (mon_commit_take) begin
-      mon_capture_bank = mon_shadow;
-    end
-  end
+  // BANKS
+  pk_mon_bank #(
+      .BIQUAD_ENABLE(BIQUAD_ENABLE),
+      .WORD_W       (PK_WORD_W)
+  ) u_bank (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_edge         (mon_edge),
+      .in_rmax_land    (mon_rmax_land),
+      .in_rb_land      (mon_rb_land),
+      .in_commit_take  (mon_commit_take),
+      .in_prop_pass    (mon_prop_pass),
+      .in_prop_fix     (mon_prop_fix),
+      .in_prop_fail    (mon_prop_fail),
+      .in_snap_take    (mon_snap_take),
+      .in_snap_promote (mon_snap_promote),
+      .in_shadow       (mon_shadow),
+      .in_prop_poles   (mon_prop_poles),
+      .in_res_poles    (mon_res_poles),
+      .in_res_pass     (mon_res_pass),
+      .in_wr_en        (adapt_wr_en),
+      .in_wr_idx       (adapt_wr_idx),
+      .in_wr_data      (adapt_wr_data),
+      .out_bank_a      (mon_bank_a),
+      .out_p_poles     (mon_p_poles),
+      .out_c_poles     (mon_c_poles),
+      .out_g_poles     (mon_g_poles),
+      .out_capture_bank(mon_capture_bank)
+  );
 
   assign mon_capture_take = mon_capture_due;
-
-  always @(*) begin
-    mon_a_next = mon_capture_bank;
-    if (mon_prop_pass) begin
-      mon_a_next = mon_bank_p;
-    end
-    if (mon_prop_fix) begin
-      mon_a_next = mon_bank_p;
-      mon_a_next[POLE_LSB+:POLES_W] = mon_prop_poles;
-    end
-    if (mon_prop_fail) begin
-      mon_a_next = mon_bank_p;
-      mon_a_next[POLE_LSB+:POLES_W] = mon_capture_bank[POLE_LSB+:POLES_W];
-    end
-  end
-
-  // Event 6: a snapshot takes A as it was before the boundary, after a projection.
-  assign mon_c_next = mon_snap_take ? mon_a_proj : mon_c_proj;
-  assign mon_g_next = mon_snap_promote ? mon_c_proj : mon_g_proj;
-  assign mon_c_load = mon_rmax_land || mon_snap_take;
-  assign mon_g_load = mon_rmax_land || mon_snap_promote;
-
-  // ADAPTATION WRITES INTO P
-  // A later lane wins when two lanes write one word.
-  always @(*) begin : p_write
-    integer lane;
-    reg [PK_BANK_AW-1:0] index;
-    mon_p_write = mon_bank_p;
-    for (lane = 0; lane < WR_LANES; lane = lane + 1) begin
-      index = adapt_wr_idx[lane*PK_BANK_AW+:PK_BANK_AW];
-      if (adapt_wr_en[lane] && (index < PK_BANK_WORDS[PK_BANK_AW-1:0])) begin
-        mon_p_write[index*PK_WORD_W+:PK_WORD_W] = adapt_wr_data[lane*PK_WORD_W+:PK_WORD_W];
-      end
-    end
-  end
-
-  // BANK REGISTERS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mon_bank_a <= {PK_BANK_W{1'b0}};
-    end else if (mon_edge) begin
-      mon_bank_a <= mon_a_next & BANK_KEEP;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mon_bank_p <= {PK_BANK_W{1'b0}};
-    end else if (mon_edge) begin
-      mon_bank_p <= mon_a_next & BANK_KEEP;
-    end else begin
-      mon_bank_p <= mon_p_write & BANK_KEEP;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mon_bank_c <= {PK_BANK_W{1'b0}};
-    end else if (mon_c_load) begin
-      mon_bank_c <= mon_c_next & BANK_KEEP;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mon_bank_g <= {PK_BANK_W{1'b0}};
-    end else if (mon_g_load) begin
-      mon_bank_g <= mon_g_next & BANK_KEEP;
-    end
-  end
 
   // DATAPATH CONFIGURATION
   always @(posedge clk or negedge rst_n) begin

@@ -3,6 +3,7 @@
 MON_DIR := $(BUILD)/mon
 MON_BIN := $(MON_DIR)/obj/Vtb_mon
 MON_SRC := rtl/pk_mon.v rtl/pk_mon_region.v rtl/pk_mon_project.v rtl/pk_mon_recip.v rtl/pk_mon_prop.v \
+  rtl/pk_mon_bank.v \
   dv/chk/pk_mon_chk.sv dv/unit/mon/mon_bench.sv dv/unit/mon/tb_mon.sv
 
 TEST_TARGETS += test_mon

@@ -1069,9 +1069,9 @@ module mon_bench #(
 
   task automatic md_compare();
     if (mon_bank_a !== md_a) fail_msg("bank A differs from the model");
-    if (u_dut.mon_bank_p !== md_p) fail_msg("bank P differs from the model");
-    if (md_c_full && (u_dut.mon_bank_c !== md_c)) fail_msg("bank C differs from the model");
-    if (md_snap_valid && (u_dut.mon_bank_g !== md_g)) fail_msg("bank G differs from the model");
+    if (u_dut.u_bank.mon_bank_p !== md_p) fail_msg("bank P differs from the model");
+    if (md_c_full && (u_dut.u_bank.mon_bank_c !== md_c)) fail_msg("bank C differs from the model");
+    if (md_snap_valid && (u_dut.u_bank.mon_bank_g !== md_g)) fail_msg("bank G differs from the model");
     if (mon_rmax !== md_rmax) fail_msg($sformatf("rmax %h, model %h", mon_rmax, md_rmax));
     if (mon_good_mse !== md_good_mse) fail_msg("GOOD_MSE differs from the model");
     if (mon_ffe_mask !== md_ffe_mask) fail_msg("FFE mask differs from the model");
@@ -1162,7 +1162,7 @@ module mon_bench #(
       end
     end
     seen_a_q = mon_bank_a;
-    seen_p_q = u_dut.mon_bank_p;
+    seen_p_q = u_dut.u_bank.mon_bank_p;
 
     if (rst_n) begin
       if (mon_commit_done) begin
@@ -1561,7 +1561,7 @@ module mon_bench #(
     wait_snapshot(seen, 6000);
     if (cyc - t0 < 64 * 32) fail_msg("promotion seen 64 decisions");
     if (mon_good_mse !== seq_mse) fail_msg("GOOD_MSE is not the MSE of the promotion");
-    if (u_dut.mon_bank_g !== md_a) fail_msg("G is not the bank in use");
+    if (u_dut.u_bank.mon_bank_g !== md_a) fail_msg("G is not the bank in use");
 
     // A bad decision discards the candidate
     cfg_snap_count = 100;
@@ -1627,7 +1627,7 @@ module mon_bench #(
     int seen;
     begin_test("rollback by command");
     if (!mon_snap_valid) fail_msg("no valid snapshot to start from");
-    good = u_dut.mon_bank_g;
+    good = u_dut.u_bank.mon_bank_g;
     mse_mode = MSE_LOW;
     commit_expect(with_poles(rand_bank(), 0, 0, 0, 0), 1, "a bank to roll back from");
     seen = n_rollback_done;
@@ -1731,7 +1731,7 @@ module mon_bench #(
     step();
     if ((at_rollback != p + 40) || (at_capture != p + 40))
       fail_msg("capture and rollback did not land at the same boundary");
-    if (regs_shadow !== u_dut.mon_bank_g) fail_msg("capture did not see the restored bank");
+    if (regs_shadow !== u_dut.u_bank.mon_bank_g) fail_msg("capture did not see the restored bank");
     end_test();
   endtask
 
@@ -2018,7 +2018,7 @@ module mon_bench #(
         if (at_rollback != next_bnd + 1)
           fail_msg($sformatf("rollback result %0d cycles after the rejection, next boundary %0d",
                              at_rollback - rejected, next_bnd - rejected + 1));
-        if (mon_bank_a !== u_dut.mon_bank_g) fail_msg("bank A is not G after the rollback");
+        if (mon_bank_a !== u_dut.u_bank.mon_bank_g) fail_msg("bank A is not G after the rollback");
         wait_quiet(400);
         step(40);
       end
