@@ -922,22 +922,32 @@ where the loop settles. Otherwise the FFE must track in DATA
 Loop
 ^^^^
 
-For every decision the detector takes z_k (the loop value, S24F16) and D(k)
-(the feedback level of the mode, see "DFE and slicer"), with z and D of the
-symbol before, which are zero for the first symbol after reset or restart:
+For every decision the loop takes z_k (the loop value, S24F16), D(k) (the
+feedback level of the mode, see "DFE and slicer") and the cursor interpolant
+r_k = v(n_k - K) (S16F10), with z, D and r of the symbol before, which are zero
+for the first symbol after reset or restart. It forms two Mueller-Muller
+detectors, one on the equalized value and one on the cursor interpolant alone:
 
     tau_k = z_k * D(k-1) - z_{k-1} * D(k)         (S28F16, exact)
+    rho_k = r_k * D(k-1) - r_{k-1} * D(k)         (S21F10, exact)
 
-With TR_CFG.EN set, the integrator I and the step correction update as
+With TR_ANCHOR.EN set the loop steers on
 
-    I     = sat(I + floor(tau_k * 2^16 / 2^KI), +/-I_MAX)
-    delta = sat(I + floor(tau_k * 2^16 / 2^KP), +/-2^24)
+    theta_k = tau_k + rnd(rho_k * 2^6, S)          (S29F16, exact)
 
-with the new I in the second line, KP = TR_CFG.KP, KI = TR_CFG.KI and
-I_MAX = 1717987 (400 ppm of a sample per interpolant, twice the line's
-tolerance). With EN clear, I is kept and delta = I. An update in which either
-clamp changes its value counts once in CNT_SAT_TR. A late sampling phase gives
-a negative tau and shortens the step.
+with S = TR_ANCHOR.SHIFT (rnd(x, 0) = x), and with it clear on
+theta_k = tau_k. With
+TR_CFG.EN set, the integrator I and the step correction update as
+
+    I     = sat(I + floor(theta_k * 2^16 / 2^KI), +/-I_MAX)
+    delta = sat(I + floor(theta_k * 2^16 / 2^KP), +/-2^24)
+
+with the new I in the second line, KP and KI the shifts of the gear of symbol
+k (see "Loop gears" below) and I_MAX = 1717987 (400 ppm of a sample per
+interpolant, twice the line's tolerance). The clamps are symmetric. With EN
+clear, I is kept and delta = I. An update in which either clamp changes its
+value counts once in CNT_SAT_TR. A late sampling phase gives a negative
+theta and shortens the step.
 
 The loop updates once per dec_strobe, in every sequencer state that makes
 decisions, whenever EN is set. The NCO can only change interpolants not yet
@@ -946,59 +956,202 @@ arrives. That step uses the loop after every symbol k with
 
     b(n_k - K) + K + 4 <= b(n)
 
-and no later symbol. The loop needs nothing else from the equalizer. The cursor
-tap c_K is never adapted with TR_ENABLE = 1 (see "Groups").
+and no later symbol. The loop needs nothing else from the equalizer.
 
-Reset and restart clear I, delta, the detector history and the slip history
-(there is no previous slip). A write of TR_CFG.KP, KI or EN applies to every
-update whose dec_strobe comes after its access phase. An update whose
-dec_strobe is in the access phase or up to two cycles before it may use the
-old or the new value of each field. MU0 is taken in the last cycle of restart.
-TR_STATUS reads I.
+Reset and restart clear I, delta, the detector history (z, D and r), the gear
+state and the slip history (there is no previous slip). A write of TR_CFG,
+TR_GEAR or TR_ANCHOR applies to every update whose dec_strobe comes after its
+access phase. An update whose dec_strobe is in the access phase or up to two
+cycles before it may use the old or the new value of each field. MU0 is taken
+in the last cycle of restart. TR_STATUS reads I.
 
 A slip counts once in CNT_SLIP, in the cycle its interpolant leaves the
 interpolator. A slip never moves the latency, because tap j of symbol k is
 interpolant n_k - j by number and the schedule is anchored to the cursor
 basepoint.
 
-Loop and adaptation
-^^^^^^^^^^^^^^^^^^^
+Loop gears
+^^^^^^^^^^
 
-Both terms of the detector are errors that adaptation removes. The DFE tap b1
-cancels the postcursor that z_k D(k-1) measures, and the FFE removes the
-precursor that z_{k-1} D(k) measures. A fixed c_K does not hold the phase of a
-T/2 FFE, because the taps next to the cursor can move it by a fraction of a
-sample. We rely on these rules:
+The loop has an acquisition gear (TR_GEAR.KP and TR_GEAR.KI) and a tracking
+gear (TR_CFG.KP and TR_CFG.KI). With TR_GEAR.EN clear every update uses the
+tracking gear. With it set, the updates after reset or restart use the
+acquisition gear until the acquisition ends, and the tracking gear from then
+on until the next restart. The acquisition ends with the first symbol k for
+which
 
-* With TR_ENABLE = 1, b1 must stay fixed like c_K. An adapted b1 leaves the
-  detector with the residual precursor of the minimum-MSE FFE, which has one
-  sign at every phase, so the loop and the FFE drift together. On channel 4 at
-  0 ppm and a far-end phase of 0.45 sample, with the FFE tracking, the
-  interpolants drifted by about 4 samples in 6,000 decisions with the DFE
-  adapting and stayed within 0.04 sample over 3,300 decisions with the DFE
-  fixed.
-* The loop must hold the far end's frequency before the FFE adapts, that is
-  by the end of SYNC. Once the FFE adapts it absorbs part of the phase error,
-  and the integrator moves only with what is left (at -200 ppm it stalled
-  near -100 ppm).
-* A phase error of e samples that the proportional path removes at start-up
-  moves the integrator by about e * 2^(31 + KP - KI) on its way, in the
-  direction of the correction. With KP = 10 and KI = 19 a step of 0.45 sample
-  takes it to the I_MAX clamp, and 0.2 sample to about 200 ppm.
+* TR_GEAR.LEN = 0 and the sequencer state in the dec_strobe cycle of symbol k
+  is TRAIN, DATA or FAIL, or
+* TR_GEAR.LEN is not zero and c_k >= 64 * LEN, where c_k is the number of
+  dec_strobes since reset or restart before that of symbol k.
 
-Software therefore starts the loop with TR_CFG.KI = 31, which leaves the
-integrator practically still, and writes the tracking KI once STATUS shows
-SYNC. The proportional path takes the phase in BLIND, and the integrator starts
-from zero. With the DFE fixed and this start, the acquisition from a
-0.45-sample offset on channel 4 at 0 ppm (KP = 10, KI = 19, FFE tracking)
-reaches lock after about 4,100 decisions and holds it over the 300 decisions
-that follow, with the integrator within 40 ppm of zero and the MSE near 0.2.
-With the integrator on from release it locks after about 3,000 decisions and
-loses lock again, and with the DFE adapting as well it does not lock.
+The update of symbol k itself already uses the tracking gear. The state in the
+dec_strobe cycle of symbol k is the state after decision k - 1, the one that
+set the mode of symbol k, so with LEN = 0 the first TRAIN symbol is the first
+tracking update. The end of the acquisition is decided for every symbol,
+whatever TR_CFG.EN and TR_GEAR.EN are, and is never undone before restart.
+Software therefore writes no loop register at a state change.
 
-At +/-200 ppm this start is not yet enough. The integrator reaches only about
-100 ppm of the 200 ppm (KI = 19), or 135 to 175 ppm (KI = 17), before the FFE
-takes over the phase error.
+The acquisition gear takes up the far end's frequency while the equalizer is
+still opening the eye. Its KI sets how fast the integrator follows a standing
+detector output. A phase error that the proportional path holds at a frequency
+offset f (in samples per interpolant) leaves a mean theta of f * 2^KP, which
+moves the integrator towards f with a time constant of 2^(KI - KP) decisions.
+The equalizer removes that standing output as it adapts, so the integrator has
+to get there first. The tracking gear then keeps the phase noise and the
+integrator noise low.
+
+Anchor
+^^^^^^
+
+Adaptation removes both terms of tau_k at any sampling phase. The DFE tap b1
+cancels the postcursor that z_k D(k-1) measures, and the FFE cancels the
+precursor that z_{k-1} D(k) measures. A T/2 FFE also shifts its response by a
+fraction of a sample with the taps next to the cursor, and it does so in the
+excess band, where the line leaves almost no signal, whether c_K is held or
+not. Once the equalizer has converged, tau_k has zero mean at every phase, the
+loop random-walks on detector noise and the FFE follows it towards one end of
+its span. A held c_K or a held b1 does not change this.
+
+rho_k is the same detector on a fixed reference path, the cursor interpolant
+with a tap weight of one, so it does not depend on the equalizer. Its mean is
+proportional to h(T) - h(-T) of the line's own response around the cursor
+interpolant, which is zero at one sampling phase of each channel and changes
+sign there. Added with a small gain it anchors the phase to the line over the
+long term, while tau_k keeps the fast response. At equilibrium the mean of
+theta is zero, adaptation keeps the mean of tau near zero, and the phase sits
+where rho has zero mean. The FFE, c_K included, the whole DFE, the tail gains
+and the poles can then all adapt (see "Groups" in "Adaptation").
+
+The gain 2^-S must stay well below that of tau. The anchor pulls the phase
+away from where the current equalizer puts the zero of tau, and the phase
+follows only as fast as the equalizer adapts to it. An anchor that is too
+strong winds the integrator up against that lag. In the float64 timing model
+(make float_timing, ch04 at +200 ppm, tracking KP 10 and KI 23)
+S = 4 kept the integrator within 13 ppm of the offset, while S = 2 left it 23
+to 74 ppm off and S = 0 drove it to the I_MAX clamp.
+
+We considered a centroid of the FFE taps, sum over j of (j - K) c_j^2, as the
+anchor and dropped it. A cold start keeps, in the excess band, the response of
+its single cursor tap, because there is no signal there to adapt it, and that
+part dominates the sum. In the float64 model an FFE adapted from a cold start
+at fixed sampling phases from 0 to 1.5 samples had centroids between 8.155 and
+8.231 taps.
+
+Start-up with timing recovery
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A cold start of a build with TR_ENABLE = 1 programs the registers of the cold
+start (see "Start-up" in "Adaptation") and the three below, during restart.
+Nothing is written after restart is released, and no tap is held. The FFE
+starts from its single cursor tap and the DFE from zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - setting
+   * - TR_CFG
+     - 0x0001_170A
+     - tracking KP 10, KI 23, loop on, MU0 0
+   * - TR_GEAR
+     - 0x0001_110A
+     - acquisition KP 10, KI 17, gears on, acquisition through SYNC
+   * - TR_ANCHOR
+     - 0x0001_0004
+     - anchor on, S = 4
+
+The integrator takes up the offset in BLIND and SYNC, while the FFE opens the
+eye, and the tracking gear then settles it. In AGC the single cursor tap leaves
+the eye closed on a long line and the detector carries little information. The
+float64 timing model (make float_timing) runs this start-up on ch04
+from a far-end phase of 0.45 sample, with AGC for 2,048 decisions, BLIND and
+SYNC for 6,000, TRAIN for 20,000 and DATA after that, and every tap, gain and
+pole adapting from the cold start. It leaves out the transformer high-pass and
+the echo.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset (ppm)
+     - integrator at the end of SYNC (ppm)
+     - within 20 ppm from decision
+     - integrator over the last 10,000 decisions (ppm)
+     - MSE over the last 10,000 decisions
+     - span of the cursor phase after TRAIN (symbol)
+   * - -200
+     - -308.8
+     - 25,821
+     - -210.0 to -191.8
+     - 0.029
+     - 0.156
+   * - -100
+     - -78.7
+     - 9,785
+     - -109.1 to -90.7
+     - 0.018
+     - 0.155
+   * - 0
+     - 19.2
+     - 8,283
+     - -1.4 to 1.6
+     - 0.016
+     - 0.031
+   * - +100
+     - -27.5
+     - 24,566
+     - 90.8 to 109.7
+     - 0.019
+     - 0.158
+   * - +200
+     - 225.9
+     - 13,267
+     - 192.1 to 211.5
+     - 0.028
+     - 0.157
+
+The integrator settles to within 20 ppm of the far end's offset, and we use
+that tolerance for the tests. The anchor leaves no standing frequency error,
+because a frequency error needs a phase error that grows, and rho_k opposes
+it. What remains is detector noise integrated with a weight of 2^-23, which
+spread the integrator by at most 10 ppm around the offset over the last 10,000
+decisions of every run. Settling takes up to about 26,000 decisions, so a test
+of the integrator runs at least 30,000 decisions from release. At the end of
+SYNC the integrator is still up to 130 ppm off, while the cursor phase is
+already held, because the proportional path and the anchor carry the
+difference.
+
+A long run at +200 ppm over 300,000 symbols (126 slips) on ch04 kept the
+cursor phase within a span of 0.157 symbol and the FFE centroid (sum of j c_j^2
+over sum of c_j^2) between 8.057 and 8.137 taps from the end of TRAIN on, with
+the integrator between 191.1 and 212.9 ppm and a worst MSE of 0.028 over 10,000
+symbols. The same run without the anchor drifted by 18 symbols, its centroid
+reached 10.445 taps, the integrator hit the I_MAX clamp and the MSE rose to
+0.354. A top-level run with everything adapting must keep the FFE centroid
+within 0.5 tap of its value at the end of TRAIN.
+
+The former start-up held the integrator (TR_CFG.KI = 31) until SYNC, so only
+the proportional path followed the offset, with a standing detector output of
+f * 2^KP. The equalizer adapted to that output and took the phase error into
+its taps, and the phase settled on one side of the line's pulse for one sign
+of the offset and on the other side for the other sign. The equalizer does
+not work equally well on both sides of an asymmetric long-line pulse, so the
+MSE, the lock time and the progress of the integrator differed with the sign.
+On 0_1_1 the link locked at decision 451 at -200 ppm and at about decision
+1,300 at +200 ppm (tr_acquire_slow and tr_acquire_fast), and the integrator,
+which starts at SYNC, had reached -40 ppm and 203 ppm. In the float64 model of
+that start-up on ch04 the cursor phase settled 0.2 symbol apart for -200 and
++200 ppm and the MSE at the end was 0.116 against 0.055. The loop arithmetic
+is not the cause. Its rounding toward minus infinity biases I by at most half
+an LSB per update (about 10^-4 ppm), both clamps are symmetric and are not
+reached, and the two slip paths lose at most one step of phase, only within 64
+interpolants of a slip. The integrator now runs from release, and the anchor
+ties the phase to the line instead of to the equalizer, so the phase sits at
+the same place for both signs. In the table above the cursor phase after TRAIN
+spans -2.882 to -2.726 symbol at -200 ppm and -2.889 to -2.732 symbol at +200
+ppm, measured from the far end's symbol instants.
+
 
 FFE
 ~~~
@@ -1181,12 +1334,12 @@ A group is updated only when its enable in ADAPT_CFG and CTRL.ADAPT_EN are
 set. FFE and DFE taps masked off in symbol k's window and the gain and poles of
 a section disabled in symbol k's window are not updated.
 
-With TR_ENABLE = 1 the cursor tap c_K and the DFE tap b1 are never updated,
-whatever ADAPT_CFG and the window masks say, and their bank words stay as
-software wrote them. A fixed c_K lets the timing loop and not the T/2 FFE set
-the sampling phase. A fixed b1 leaves the postcursor term of the timing
-detector in place, because an adapted b1 would cancel it and the loop would
-drift with the FFE (see "Loop and adaptation" in the timing recovery section).
+With TR_ENABLE = 1 and TR_ANCHOR.EN clear, the cursor tap c_K and the DFE tap
+b1 are not updated, whatever ADAPT_CFG and the window masks say, and their bank
+words stay as software wrote them. With TR_ANCHOR.EN set they adapt like every
+other tap, because the anchor of the timing loop and not these taps holds the
+sampling phase (see "Anchor" in the timing recovery section). The update of
+symbol k takes TR_ANCHOR.EN as it stands in the dec_strobe cycle of symbol k.
 
 A symbol for which at least one word is updated makes a proposal. A symbol
 makes none when no group is updated and in these cases:
@@ -1279,7 +1432,8 @@ On the worst channel BLIND and SYNC take about 10,500 symbols, and the
 convergence run sends 80,000 symbols of PRBS.
 
 The cold start programs these registers. The others keep the values of a warm
-start.
+start. Builds with timing recovery also program the loop registers of "Start-up
+with timing recovery".
 
 .. list-table::
    :header-rows: 1
@@ -1766,7 +1920,7 @@ ignore writes.
      - TR_CFG
      - RW
      - 0
-     - [4:0] KP, [12:8] KI (loop shifts), [16] EN (loop on), [31:24] MU0 (phase after restart, U8F8)
+     - [4:0] KP, [12:8] KI (tracking shifts), [16] EN (loop on), [31:24] MU0 (phase after restart, U8F8)
    * - 0x0C4
      - TR_STATUS
      - RO
@@ -1776,12 +1930,12 @@ ignore writes.
      - TR_GEAR
      - RW
      - 0
-     - [31:0] reserved for the fields of a later release, stored and read back
+     - [4:0] KP, [12:8] KI (acquisition shifts), [16] EN (acquisition gear on), [31:20] LEN (acquisition length in units of 64 decisions, 0 for through SYNC)
    * - 0x0CC
      - TR_ANCHOR
      - RW
      - 0
-     - [31:0] reserved for the fields of a later release, stored and read back
+     - [4:0] SHIFT (reference detector gain 2^-SHIFT), [16] EN (anchor on, and c_K and b1 adapt)
    * - 0x0D0
      - EC_ERR
      - RW

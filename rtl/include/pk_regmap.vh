@@ -264,9 +264,16 @@ localparam integer PK_TR_MU0_W = 8;
 localparam [31:0] PK_TR_CFG_MASK = 32'hFF01_1F1F;
 
 // TIMING LOOP GEAR AND ANCHOR FIELDS
-localparam [31:0] PK_TR_GEAR_MASK = 32'hFFFF_FFFF;
+localparam integer PK_TR_GEAR_KP_LSB = 0;  // acquisition proportional shift
+localparam integer PK_TR_GEAR_KI_LSB = 8;  // acquisition integral shift
+localparam integer PK_TR_GEAR_EN = 16;  // acquisition gear on
+localparam integer PK_TR_GEAR_LEN_LSB = 20;  // acquisition length, 64 decisions, 0 through SYNC
+localparam integer PK_TR_GEAR_LEN_W = 12;
+localparam [31:0] PK_TR_GEAR_MASK = 32'hFFF1_1F1F;
 localparam [31:0] PK_TR_GEAR_RESET = 32'h0000_0000;
-localparam [31:0] PK_TR_ANCHOR_MASK = 32'hFFFF_FFFF;
+localparam integer PK_TR_ANCHOR_SHIFT_LSB = 0;  // reference detector gain shift
+localparam integer PK_TR_ANCHOR_EN = 16;  // anchor on, cursor tap and b1 adapt
+localparam [31:0] PK_TR_ANCHOR_MASK = 32'h0001_001F;
 localparam [31:0] PK_TR_ANCHOR_RESET = 32'h0000_0000;
 
 // ECHO CANCELLER FIELDS

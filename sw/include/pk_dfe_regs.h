@@ -89,11 +89,28 @@
 #define PK_TR_CFG_EN_MASK 0x00010000u
 #define PK_TR_CFG_MU0_MASK 0xFF000000u
 
-/* TR_GEAR, TR_ANCHOR, EC_ERR AND EC_ERR_GEAR, stored and read back */
-#define PK_TR_GEAR_MASK 0xFFFFFFFFu
+/* TR_GEAR, the acquisition gear of the timing loop */
+#define PK_TR_GEAR_KP_LSB 0u
+#define PK_TR_GEAR_KI_LSB 8u
+#define PK_TR_GEAR_EN 16u
+#define PK_TR_GEAR_LEN_LSB 20u
+#define PK_TR_GEAR_LEN_W 12u
+#define PK_TR_GEAR_MASK 0xFFF11F1Fu
 #define PK_TR_GEAR_RESET 0x00000000u
-#define PK_TR_ANCHOR_MASK 0xFFFFFFFFu
+#define PK_TR_GEAR_KP_MASK 0x0000001Fu
+#define PK_TR_GEAR_KI_MASK 0x00001F00u
+#define PK_TR_GEAR_EN_MASK 0x00010000u
+#define PK_TR_GEAR_LEN_MASK 0xFFF00000u
+
+/* TR_ANCHOR, the reference detector of the timing loop */
+#define PK_TR_ANCHOR_SHIFT_LSB 0u
+#define PK_TR_ANCHOR_EN 16u
+#define PK_TR_ANCHOR_MASK 0x0001001Fu
 #define PK_TR_ANCHOR_RESET 0x00000000u
+#define PK_TR_ANCHOR_SHIFT_MASK 0x0000001Fu
+#define PK_TR_ANCHOR_EN_MASK 0x00010000u
+
+/* EC_ERR AND EC_ERR_GEAR, stored and read back */
 #define PK_EC_ERR_MASK 0xFFFFFFFFu
 #define PK_EC_ERR_RESET 0x00000000u
 #define PK_EC_ERR_GEAR_MASK 0xFFFFFFFFu
