@@ -33,6 +33,14 @@ because the loop pulls in too slowly at 200 ppm:
   about 0.15 sample while the integrator crawls, and lock drops (cycle 34,948
   on 1_1_1). With cursor 0 the link does not get past SYNC.
 
+The cause of the difference between the two signs and its fix, the loop gears
+and the reference-path anchor of the timing loop, are in the specification
+("Loop gears", "Anchor" and "Start-up with timing recovery") and in the RTL.
+With TR_GEAR and TR_ANCHOR at their reset values the loop behaves as before,
+so these tests, which still follow the former start-up, fail as before. They
+wait for the reference model of the gears and the anchor and for their
+rewrite to the new start-up.
+
 An error offset after lock that came with runs of equal training symbols, and
 dropped lock in tr_slip and tr_acquire_fast, was the test set-up. The timing
 tests left the long-tail sections off while the fixed banks were designed
@@ -102,10 +110,17 @@ Design limits
   PAM-8 decisions still saturates on about 70 % of symbols at a double root of
   0.999 with a shift of 15, so merged roots between about 0.998 and the default
   rmax (1 - 2^-12) remain beyond the range of the sensitivities.
-* With TR_ENABLE = 1 the cursor FFE tap and the DFE tap b1 are never adapted,
-  and software starts the loop with TR_CFG.KI = 31 until SYNC. Both are needed
-  to keep the loop and the FFE from drifting together ("Loop and adaptation"
-  in the specification). The timing tests keep the whole DFE fixed.
+* The cold start of the timing builds with every tap adapting (TR_GEAR and
+  TR_ANCHOR on) is shown only in the float64 timing model (``make
+  float_timing``), not yet at the top level, where the timing tests keep the
+  whole DFE fixed and, without the anchor, the cursor FFE tap and b1 stay
+  held. In the float64 model the loop holds the phase from BLIND on, but the
+  integrator is still up to 130 ppm off at the end of SYNC and settles within
+  20 ppm only after up to 26,000 decisions, where the architecture asks that
+  the loop hold the far end's frequency before the FFE adapts in TRAIN. The
+  acquisition gear cannot take up the offset in AGC, because the single
+  cursor tap leaves the eye closed, and the blind FFE moves the zero of the
+  equalized detector while it opens the eye.
 * A one-tap start with a looser PRBS mismatch limit (TRAIN_CFG.MISMATCH of 96)
   can synchronize to the wrong shift of the PRBS, so the limit must stay near
   the value the specification gives.

@@ -33,6 +33,7 @@ module pk_adapt #(
     cfg_gear_len,
     cfg_freeze,
     cfg_cursor,
+    cfg_tr_free,
     adapt_ffe_rd_num,
     ffe_adapt_rd_data,
     adapt_wr_en,
@@ -114,6 +115,7 @@ module pk_adapt #(
   input wire [CFG_W-1:0] cfg_freeze;  // whole register, reserved bits unread
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [CURSOR_W-1:0] cfg_cursor;
+  input wire cfg_tr_free;  // timing anchor on, cursor tap and b1 adapt
   output wire [RD_LANES*PK_NUM_W-1:0] adapt_ffe_rd_num;
   input wire [RD_LANES*PK_SMP_W-1:0] ffe_adapt_rd_data;
   output wire [LANES-1:0] adapt_wr_en;
@@ -345,6 +347,7 @@ module pk_adapt #(
   reg [PK_GEAR_SH_W-1:0] dec_sh_gain_q;
   reg [PK_GEAR_SH_W-1:0] dec_sh_pole_q;
   reg dec_frozen_q;
+  reg dec_tr_free_q;
 
   wire dec_run_state;
   wire dec_train_state;
@@ -411,6 +414,7 @@ module pk_adapt #(
       dec_sh_gain_q  <= {PK_GEAR_SH_W{1'b0}};
       dec_sh_pole_q  <= {PK_GEAR_SH_W{1'b0}};
       dec_frozen_q   <= 1'b0;
+      dec_tr_free_q  <= 1'b0;
     end else if (dp_restart) begin
       dec_run_lo_q   <= {UNIT_W{1'b0}};
       dec_run_q      <= {CU_W{1'b0}};
@@ -433,6 +437,7 @@ module pk_adapt #(
       dec_sh_gain_q  <= cfg_gear_gain[dec_gear*PK_GEAR_SH_W+:PK_GEAR_SH_W];
       dec_sh_pole_q  <= cfg_gear_pole[dec_gear*PK_GEAR_SH_W+:PK_GEAR_SH_W];
       dec_frozen_q   <= dec_hit | (dec_hold_q != {PK_FREEZE_HOLD_W{1'b0}});
+      dec_tr_free_q  <= cfg_tr_free;
 
       // Freeze hold
       if (dec_hit) begin
@@ -552,9 +557,9 @@ module pk_adapt #(
   assign upd_ffe_mask = win_ffe_mask_st[upd_tag*PK_FFE_TAPS+:PK_FFE_TAPS];
   assign upd_dfe_mask = win_dfe_mask_st[upd_tag*PK_DFE_TAPS+:PK_DFE_TAPS];
   assign upd_tail_en = win_tail_en_st[upd_tag*PK_TAILS+:PK_TAILS];
-  assign upd_cursor_hold = (TR_ENABLE != 0) ?
+  assign upd_cursor_hold = (TR_ENABLE != 0 && !dec_tr_free_q) ?
       ({{(PK_FFE_TAPS - 1) {1'b0}}, 1'b1} << cfg_cursor) : {PK_FFE_TAPS{1'b0}};
-  assign upd_b1_hold = (TR_ENABLE != 0) ?
+  assign upd_b1_hold = (TR_ENABLE != 0 && !dec_tr_free_q) ?
       {{(PK_DFE_TAPS - 1) {1'b0}}, 1'b1} : {PK_DFE_TAPS{1'b0}};
   assign upd_wen = {
     {2{upd_tail_en[2] & dec_grp_pole_q}},

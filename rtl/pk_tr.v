@@ -7,6 +7,7 @@ module pk_tr (
     cfg_tr,
     cfg_tr_gear,
     cfg_tr_anchor,
+    seq_state,
     lc_valid,
     lc_sample,
     dec_strobe,
@@ -33,9 +34,10 @@ module pk_tr (
   input wire [PK_CURSOR_W-1:0] cfg_cursor;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [PK_REG_W-1:0] cfg_tr;  // reserved bits unused
-  input wire [PK_REG_W-1:0] cfg_tr_gear;  // not used yet
-  input wire [PK_REG_W-1:0] cfg_tr_anchor;  // not used yet
+  input wire [PK_REG_W-1:0] cfg_tr_gear;
+  input wire [PK_REG_W-1:0] cfg_tr_anchor;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [PK_SEQ_W-1:0] seq_state;
   input wire lc_valid;
   input wire [PK_SMP_W-1:0] lc_sample;
   input wire dec_strobe;
@@ -57,6 +59,8 @@ module pk_tr (
   localparam [PK_TR_ADV_W-1:0] TR_ADV_ONE = 1;
   localparam [PK_TR_ADV_W-1:0] TR_ADV_ZERO = 0;
   localparam [PK_NUM_W-1:0] TR_SYM_STEP = 2;
+  localparam integer TR_REF_AW = 5;  // cursor interpolants waiting for their decision
+  localparam integer TR_REF_DEPTH = 1 << TR_REF_AW;
 
   // ROUND TIMING
   // A round is the 16 cycles from one conditioned sample to the next, cycle 0 being lc_valid.
@@ -78,6 +82,7 @@ module pk_tr (
   end
 
   // LOOP AND NCO
+  wire [PK_SMP_W-1:0] tr_ref_head;
   wire loop_emit;
   wire [PK_TR_MU_W-1:0] loop_emit_mu;
   wire [PK_TR_ADV_W-1:0] loop_adv;
@@ -87,24 +92,32 @@ module pk_tr (
   wire loop_sat_evt;
 
   pk_tr_loop u_loop (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .dp_restart   (dp_restart),
-      .tr_rnd_start (tr_rnd_start),
-      .dec_strobe   (dec_strobe),
-      .dfe_z_loop   (dfe_z_loop),
-      .dfe_fb_level (dfe_fb_level),
-      .cfg_kp       (cfg_tr[PK_TR_KP_LSB+:PK_TR_SHIFT_W]),
-      .cfg_ki       (cfg_tr[PK_TR_KI_LSB+:PK_TR_SHIFT_W]),
-      .cfg_en       (cfg_tr[PK_TR_EN]),
-      .cfg_mu0      (cfg_tr[PK_TR_MU0_LSB+:PK_TR_MU0_W]),
-      .loop_emit    (loop_emit),
-      .loop_emit_mu (loop_emit_mu),
-      .loop_adv     (loop_adv),
-      .loop_emit_age(loop_emit_age),
-      .loop_emit_up (loop_emit_up),
-      .loop_integ   (loop_integ),
-      .loop_sat_evt (loop_sat_evt)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dp_restart      (dp_restart),
+      .tr_rnd_start    (tr_rnd_start),
+      .dec_strobe      (dec_strobe),
+      .dfe_z_loop      (dfe_z_loop),
+      .dfe_fb_level    (dfe_fb_level),
+      .ref_value       (tr_ref_head),
+      .seq_state       (seq_state),
+      .cfg_kp          (cfg_tr[PK_TR_KP_LSB+:PK_TR_SHIFT_W]),
+      .cfg_ki          (cfg_tr[PK_TR_KI_LSB+:PK_TR_SHIFT_W]),
+      .cfg_en          (cfg_tr[PK_TR_EN]),
+      .cfg_mu0         (cfg_tr[PK_TR_MU0_LSB+:PK_TR_MU0_W]),
+      .cfg_gear_kp     (cfg_tr_gear[PK_TR_GEAR_KP_LSB+:PK_TR_SHIFT_W]),
+      .cfg_gear_ki     (cfg_tr_gear[PK_TR_GEAR_KI_LSB+:PK_TR_SHIFT_W]),
+      .cfg_gear_en     (cfg_tr_gear[PK_TR_GEAR_EN]),
+      .cfg_gear_len    (cfg_tr_gear[PK_TR_GEAR_LEN_LSB+:PK_TR_GEAR_LEN_W]),
+      .cfg_anchor_shift(cfg_tr_anchor[PK_TR_ANCHOR_SHIFT_LSB+:PK_TR_SHIFT_W]),
+      .cfg_anchor_en   (cfg_tr_anchor[PK_TR_ANCHOR_EN]),
+      .loop_emit       (loop_emit),
+      .loop_emit_mu    (loop_emit_mu),
+      .loop_adv        (loop_adv),
+      .loop_emit_age   (loop_emit_age),
+      .loop_emit_up    (loop_emit_up),
+      .loop_integ      (loop_integ),
+      .loop_sat_evt    (loop_sat_evt)
   );
 
   // NUMBERING
@@ -183,6 +196,41 @@ module pk_tr (
       .far_slip    (far_slip),
       .far_sat     (far_sat)
   );
+
+  // CURSOR INTERPOLANTS
+  // Interpolant n_k - K of every computed symbol waits here for the decision of that symbol,
+  // which comes 16 K + 12 cycles or more later, so up to K / 2 + 2 of them are in flight.
+  reg [PK_SMP_W-1:0] tr_ref_mem_q[0:TR_REF_DEPTH-1];
+  reg [TR_REF_AW-1:0] tr_ref_wr_q;
+  reg [TR_REF_AW-1:0] tr_ref_rd_q;
+  wire tr_ref_push;
+
+  assign tr_ref_push = far_valid & (far_num[0] ^ cfg_cursor[0]);
+  assign tr_ref_head = tr_ref_mem_q[tr_ref_rd_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_ref_wr_q <= {TR_REF_AW{1'b0}};
+      tr_ref_rd_q <= {TR_REF_AW{1'b0}};
+    end else if (dp_restart) begin
+      tr_ref_wr_q <= {TR_REF_AW{1'b0}};
+      tr_ref_rd_q <= {TR_REF_AW{1'b0}};
+    end else begin
+      if (tr_ref_push) begin
+        tr_ref_wr_q <= tr_ref_wr_q + 1'b1;
+      end
+      if (dec_strobe) begin
+        tr_ref_rd_q <= tr_ref_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // Data only, read after it is written
+  always @(posedge clk) begin
+    if (tr_ref_push) begin
+      tr_ref_mem_q[tr_ref_wr_q] <= far_value;
+    end
+  end
 
   // SYMBOL SCHEDULE
   // A cursor placed in round r opens its symbol's window in cycle 4 of round r + K + 1, and the

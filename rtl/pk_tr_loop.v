@@ -7,10 +7,18 @@ module pk_tr_loop (
     dec_strobe,
     dfe_z_loop,
     dfe_fb_level,
+    ref_value,
+    seq_state,
     cfg_kp,
     cfg_ki,
     cfg_en,
     cfg_mu0,
+    cfg_gear_kp,
+    cfg_gear_ki,
+    cfg_gear_en,
+    cfg_gear_len,
+    cfg_anchor_shift,
+    cfg_anchor_en,
     loop_emit,
     loop_emit_mu,
     loop_adv,
@@ -31,10 +39,18 @@ module pk_tr_loop (
   input wire dec_strobe;
   input wire [PK_LOOP_W-1:0] dfe_z_loop;
   input wire [PK_LEV_W-1:0] dfe_fb_level;
+  input wire [PK_SMP_W-1:0] ref_value;  // cursor interpolant of the deciding symbol
+  input wire [PK_SEQ_W-1:0] seq_state;
   input wire [PK_TR_SHIFT_W-1:0] cfg_kp;
   input wire [PK_TR_SHIFT_W-1:0] cfg_ki;
   input wire cfg_en;
   input wire [PK_TR_MU0_W-1:0] cfg_mu0;
+  input wire [PK_TR_SHIFT_W-1:0] cfg_gear_kp;
+  input wire [PK_TR_SHIFT_W-1:0] cfg_gear_ki;
+  input wire cfg_gear_en;
+  input wire [PK_TR_GEAR_LEN_W-1:0] cfg_gear_len;
+  input wire [PK_TR_SHIFT_W-1:0] cfg_anchor_shift;
+  input wire cfg_anchor_en;
   output wire loop_emit;
   output wire [PK_TR_MU_W-1:0] loop_emit_mu;
   output wire [PK_TR_ADV_W-1:0] loop_adv;
@@ -43,9 +59,16 @@ module pk_tr_loop (
   output wire [PK_TR_INT_W-1:0] loop_integ;
   output wire loop_sat_evt;
 
-  localparam integer LOOP_WIDE_W = PK_TR_TAU_W + PK_TR_TAU_UP;  // tau in step units
+  localparam integer LOOP_THETA_W = PK_TR_TAU_W + 1;  // detector plus anchor, S29F16
+  localparam integer LOOP_WIDE_W = LOOP_THETA_W + PK_TR_TAU_UP;  // theta in step units
   localparam integer LOOP_SUM_W = LOOP_WIDE_W + 1;
   localparam integer LOOP_PROD_W = PK_LOOP_W + PK_LEV_W;
+  localparam integer LOOP_REF_PROD_W = PK_SMP_W + PK_LEV_W;
+  localparam integer LOOP_RHO_W = LOOP_REF_PROD_W + 1;  // S21F10
+  localparam integer LOOP_RHO_UP = PK_LOOP_F - PK_SMP_F;  // F10 to F16
+  localparam integer LOOP_ANC_W = PK_TR_TAU_W - 1;  // anchor term, S27F16
+  localparam integer LOOP_RND_W = 33;  // holds rho * 2^6 and the half LSB of a shift of 31
+  localparam integer LOOP_CNT_W = PK_TR_GEAR_LEN_W + 6;  // decisions since restart, saturating
   localparam integer LOOP_LAND = 12;  // dec_strobe to the first NCO step that sees the update
   localparam integer LOOP_HOLD = LOOP_LAND - 6;
   localparam integer NCO_SUM_W = PK_TR_PHASE_W + 2;
@@ -61,38 +84,94 @@ module pk_tr_loop (
   localparam signed [LOOP_SUM_W-1:0] LOOP_INT_LO = -LOOP_INT_HI;
   localparam signed [LOOP_SUM_W-1:0] LOOP_STEP_HI = {{(LOOP_SUM_W - 32) {1'b0}}, LOOP_STEP_MAX};
   localparam signed [LOOP_SUM_W-1:0] LOOP_STEP_LO = -LOOP_STEP_HI;
+  localparam [LOOP_CNT_W-1:0] LOOP_CNT_MAX = {LOOP_CNT_W{1'b1}};
+  localparam [LOOP_RND_W-1:0] LOOP_RND_ONE = {{(LOOP_RND_W - 1) {1'b0}}, 1'b1};
+
+  // GEAR
+  // The acquisition ends for good with the first symbol that meets its condition, and that
+  // symbol already takes the tracking shifts.
+  reg loop_trk_q;
+  reg [LOOP_CNT_W-1:0] loop_cnt_q;  // dec_strobes since restart
+  wire loop_state_trk;
+  wire loop_len_zero;
+  wire loop_trk;
+  wire loop_acq;
+
+  assign loop_state_trk = (seq_state == PK_SEQ_TRAIN) | (seq_state == PK_SEQ_DATA) |
+      (seq_state == PK_SEQ_FAIL);
+  assign loop_len_zero = cfg_gear_len == {PK_TR_GEAR_LEN_W{1'b0}};
+  assign loop_trk = loop_trk_q | (loop_len_zero ? loop_state_trk :
+      (loop_cnt_q[LOOP_CNT_W-1-:PK_TR_GEAR_LEN_W] >= cfg_gear_len));
+  assign loop_acq = cfg_gear_en & ~loop_trk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_trk_q <= 1'b0;
+      loop_cnt_q <= {LOOP_CNT_W{1'b0}};
+    end else if (dp_restart) begin
+      loop_trk_q <= 1'b0;
+      loop_cnt_q <= {LOOP_CNT_W{1'b0}};
+    end else if (dec_strobe) begin
+      loop_trk_q <= loop_trk;
+      if (loop_cnt_q != LOOP_CNT_MAX) begin
+        loop_cnt_q <= loop_cnt_q + 1'b1;
+      end
+    end
+  end
 
   // DETECTOR HISTORY AND INPUT STAGE
   reg [PK_LOOP_W-1:0] loop_z_prev_q;
   reg [PK_LEV_W-1:0] loop_lev_prev_q;
+  reg [PK_SMP_W-1:0] loop_ref_prev_q;
   reg loop_upd_s1;
   reg [PK_LOOP_W-1:0] loop_z_cur_s1;
   reg [PK_LEV_W-1:0] loop_lev_cur_s1;
   reg [PK_LOOP_W-1:0] loop_z_prev_s1;
   reg [PK_LEV_W-1:0] loop_lev_prev_s1;
+  reg [PK_SMP_W-1:0] loop_ref_cur_s1;
+  reg [PK_SMP_W-1:0] loop_ref_prev_s1;
+  reg [PK_TR_SHIFT_W-1:0] loop_kp_s1;
+  reg [PK_TR_SHIFT_W-1:0] loop_ki_s1;
+  reg loop_anc_en_s1;
+  reg [PK_TR_SHIFT_W-1:0] loop_anc_sh_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_z_prev_q    <= {PK_LOOP_W{1'b0}};
       loop_lev_prev_q  <= {PK_LEV_W{1'b0}};
+      loop_ref_prev_q  <= {PK_SMP_W{1'b0}};
       loop_upd_s1      <= 1'b0;
       loop_z_cur_s1    <= {PK_LOOP_W{1'b0}};
       loop_lev_cur_s1  <= {PK_LEV_W{1'b0}};
       loop_z_prev_s1   <= {PK_LOOP_W{1'b0}};
       loop_lev_prev_s1 <= {PK_LEV_W{1'b0}};
+      loop_ref_cur_s1  <= {PK_SMP_W{1'b0}};
+      loop_ref_prev_s1 <= {PK_SMP_W{1'b0}};
+      loop_kp_s1       <= {PK_TR_SHIFT_W{1'b0}};
+      loop_ki_s1       <= {PK_TR_SHIFT_W{1'b0}};
+      loop_anc_en_s1   <= 1'b0;
+      loop_anc_sh_s1   <= {PK_TR_SHIFT_W{1'b0}};
     end else if (dp_restart) begin
       loop_z_prev_q   <= {PK_LOOP_W{1'b0}};
       loop_lev_prev_q <= {PK_LEV_W{1'b0}};
+      loop_ref_prev_q <= {PK_SMP_W{1'b0}};
       loop_upd_s1     <= 1'b0;
     end else begin
       loop_upd_s1 <= dec_strobe;
       if (dec_strobe) begin
         loop_z_prev_q    <= dfe_z_loop;
         loop_lev_prev_q  <= dfe_fb_level;
+        loop_ref_prev_q  <= ref_value;
         loop_z_cur_s1    <= dfe_z_loop;
         loop_lev_cur_s1  <= dfe_fb_level;
         loop_z_prev_s1   <= loop_z_prev_q;
         loop_lev_prev_s1 <= loop_lev_prev_q;
+        loop_ref_cur_s1  <= ref_value;
+        loop_ref_prev_s1 <= loop_ref_prev_q;
+        loop_kp_s1       <= loop_acq ? cfg_gear_kp : cfg_kp;
+        loop_ki_s1       <= loop_acq ? cfg_gear_ki : cfg_ki;
+        loop_anc_en_s1   <= cfg_anchor_en;
+        loop_anc_sh_s1   <= cfg_anchor_shift;
       end
     end
   end
@@ -101,12 +180,29 @@ module pk_tr_loop (
   reg loop_upd_s2;
   reg signed [LOOP_PROD_W-1:0] loop_prod_a_s2;  // z_k D(k-1)
   reg signed [LOOP_PROD_W-1:0] loop_prod_b_s2;  // z_(k-1) D(k)
+  reg signed [LOOP_RHO_W-1:0] loop_rho_s2;  // r_k D(k-1) - r_(k-1) D(k)
+  reg [PK_TR_SHIFT_W-1:0] loop_kp_s2;
+  reg [PK_TR_SHIFT_W-1:0] loop_ki_s2;
+  reg loop_anc_en_s2;
+  reg [PK_TR_SHIFT_W-1:0] loop_anc_sh_s2;
+  wire signed [LOOP_REF_PROD_W-1:0] loop_ref_a;
+  wire signed [LOOP_REF_PROD_W-1:0] loop_ref_b;
+
+  // The reference products are a 16-bit value times a level, small enough to share the stage
+  // with their difference.
+  assign loop_ref_a = $signed(loop_ref_cur_s1) * $signed(loop_lev_prev_s1);
+  assign loop_ref_b = $signed(loop_ref_prev_s1) * $signed(loop_lev_cur_s1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_upd_s2    <= 1'b0;
       loop_prod_a_s2 <= {LOOP_PROD_W{1'b0}};
       loop_prod_b_s2 <= {LOOP_PROD_W{1'b0}};
+      loop_rho_s2    <= {LOOP_RHO_W{1'b0}};
+      loop_kp_s2     <= {PK_TR_SHIFT_W{1'b0}};
+      loop_ki_s2     <= {PK_TR_SHIFT_W{1'b0}};
+      loop_anc_en_s2 <= 1'b0;
+      loop_anc_sh_s2 <= {PK_TR_SHIFT_W{1'b0}};
     end else if (dp_restart) begin
       loop_upd_s2 <= 1'b0;
     end else begin
@@ -114,27 +210,58 @@ module pk_tr_loop (
       if (loop_upd_s1) begin
         loop_prod_a_s2 <= $signed(loop_z_cur_s1) * $signed(loop_lev_prev_s1);
         loop_prod_b_s2 <= $signed(loop_z_prev_s1) * $signed(loop_lev_cur_s1);
+        loop_rho_s2    <= {loop_ref_a[LOOP_REF_PROD_W-1], loop_ref_a} -
+            {loop_ref_b[LOOP_REF_PROD_W-1], loop_ref_b};
+        loop_kp_s2 <= loop_kp_s1;
+        loop_ki_s2 <= loop_ki_s1;
+        loop_anc_en_s2 <= loop_anc_en_s1;
+        loop_anc_sh_s2 <= loop_anc_sh_s1;
       end
     end
   end
 
-  // DETECTOR OUTPUT
+  // DETECTOR OUTPUT AND ANCHOR TERM
+  // rnd(rho * 2^6, S) is formed wide enough for the half LSB of the largest shift.
   reg loop_upd_s3;
   reg signed [PK_TR_TAU_W-1:0] loop_tau_s3;
+  reg signed [LOOP_ANC_W-1:0] loop_anc_s3;
+  reg [PK_TR_SHIFT_W-1:0] loop_kp_s3;
+  reg [PK_TR_SHIFT_W-1:0] loop_ki_s3;
   wire signed [PK_TR_TAU_W-1:0] loop_tau;
+  wire signed [LOOP_RND_W-1:0] loop_rho_wide;
+  wire [LOOP_RND_W-1:0] loop_rho_half;
+  wire signed [LOOP_RND_W-1:0] loop_rho_sum;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [LOOP_RND_W-1:0] loop_anc;  // bits above the anchor width repeat its sign
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign loop_tau = loop_prod_a_s2 - loop_prod_b_s2;
+  assign loop_rho_wide = {
+    {(LOOP_RND_W - LOOP_RHO_W - LOOP_RHO_UP) {loop_rho_s2[LOOP_RHO_W-1]}},
+    loop_rho_s2,
+    {LOOP_RHO_UP{1'b0}}
+  };
+  assign loop_rho_half = (loop_anc_sh_s2 == {PK_TR_SHIFT_W{1'b0}}) ? {LOOP_RND_W{1'b0}} :
+      (LOOP_RND_ONE << (loop_anc_sh_s2 - 1'b1));
+  assign loop_rho_sum = loop_rho_wide + $signed(loop_rho_half);
+  assign loop_anc = loop_rho_sum >>> loop_anc_sh_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_upd_s3 <= 1'b0;
       loop_tau_s3 <= {PK_TR_TAU_W{1'b0}};
+      loop_anc_s3 <= {LOOP_ANC_W{1'b0}};
+      loop_kp_s3  <= {PK_TR_SHIFT_W{1'b0}};
+      loop_ki_s3  <= {PK_TR_SHIFT_W{1'b0}};
     end else if (dp_restart) begin
       loop_upd_s3 <= 1'b0;
     end else begin
       loop_upd_s3 <= loop_upd_s2;
       if (loop_upd_s2) begin
         loop_tau_s3 <= cfg_en ? loop_tau : {PK_TR_TAU_W{1'b0}};
+        loop_anc_s3 <= (cfg_en & loop_anc_en_s2) ? loop_anc[LOOP_ANC_W-1:0] : {LOOP_ANC_W{1'b0}};
+        loop_kp_s3  <= loop_kp_s2;
+        loop_ki_s3  <= loop_ki_s2;
       end
     end
   end
@@ -143,9 +270,12 @@ module pk_tr_loop (
   reg loop_upd_s4;
   reg signed [LOOP_WIDE_W-1:0] loop_inc_i_s4;
   reg signed [LOOP_WIDE_W-1:0] loop_inc_p_s4;
-  wire signed [LOOP_WIDE_W-1:0] loop_tau_wide;
+  wire signed [LOOP_THETA_W-1:0] loop_theta;
+  wire signed [LOOP_WIDE_W-1:0] loop_theta_wide;
 
-  assign loop_tau_wide = {loop_tau_s3, {PK_TR_TAU_UP{1'b0}}};
+  assign loop_theta = {loop_tau_s3[PK_TR_TAU_W-1], loop_tau_s3} +
+      {{(LOOP_THETA_W - LOOP_ANC_W) {loop_anc_s3[LOOP_ANC_W-1]}}, loop_anc_s3};
+  assign loop_theta_wide = {loop_theta, {PK_TR_TAU_UP{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,8 +287,8 @@ module pk_tr_loop (
     end else begin
       loop_upd_s4 <= loop_upd_s3;
       if (loop_upd_s3) begin
-        loop_inc_i_s4 <= loop_tau_wide >>> cfg_ki;
-        loop_inc_p_s4 <= loop_tau_wide >>> cfg_kp;
+        loop_inc_i_s4 <= loop_theta_wide >>> loop_ki_s3;
+        loop_inc_p_s4 <= loop_theta_wide >>> loop_kp_s3;
       end
     end
   end

@@ -9,13 +9,16 @@ module pk_tr_chk (
     input logic       tr_sym_pre,
     input logic       tr_sym_fin,
     input logic [7:0] tr_sym_num,
-    input logic       tr_slip_evt
+    input logic       tr_slip_evt,
+    input logic       dec_strobe,
+    input logic [4:0] cfg_cursor
 );
 
   localparam int SYM_GAP = 16;  // pre to fin, and the shortest symbol spacing
   localparam int SLIP_GAP = 64;
   localparam int OUT_LATE = 4;  // cycles from a round start to an interpolant or strobe
   localparam int SPACE_MAX = 63;
+  localparam int REF_DEPTH = 32;  // cursor interpolants the loop can hold
 
   integer       chk_errors = 0;
 
@@ -198,6 +201,40 @@ module pk_tr_chk (
   else begin
     chk_errors = chk_errors + 1;
     $error("pk_tr_chk: fin before interpolant n_k was formed");
+  end
+
+  // CURSOR INTERPOLANTS AWAITING THEIR DECISION
+  // Every interpolant n_k - K is the cursor of exactly one decided symbol, and decisions come
+  // in symbol order, so the count of cursors formed less decisions made stays in 0..REF_DEPTH.
+  logic       ref_push;
+  logic [6:0] ref_held;
+
+  assign ref_push = tr_ip_valid && !dp_restart && (tr_ip_num[0] ^ cfg_cursor[0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_held <= 7'd0;
+    end else if (dp_restart) begin
+      ref_held <= 7'd0;
+    end else begin
+      ref_held <= ref_held + 7'(ref_push) - 7'(dec_strobe);
+    end
+  end
+
+  a_ref_formed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_strobe && !dp_restart |-> ref_held != 7'd0 || ref_push)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_tr_chk: decision before the cursor interpolant of its symbol");
+  end
+
+  a_ref_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_push && !dec_strobe |-> ref_held < 7'(REF_DEPTH))
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_tr_chk: more cursor interpolants waiting than the loop holds");
   end
 
   // RESTART

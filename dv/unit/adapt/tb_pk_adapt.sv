@@ -137,6 +137,7 @@ module tb_pk_adapt #(
       .cfg_gear_len     (cfg_gear_len),
       .cfg_freeze       (cfg_freeze),
       .cfg_cursor       (cfg_cursor),
+      .cfg_tr_free      (1'b0),
       .adapt_ffe_rd_num (adapt_ffe_rd_num),
       .ffe_adapt_rd_data(ffe_adapt_rd_data),
       .adapt_wr_en      (adapt_wr_en),

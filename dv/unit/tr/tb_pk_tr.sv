@@ -37,6 +37,9 @@ module tb_pk_tr;
   logic        dp_restart;
   logic [ 4:0] cfg_cursor;
   logic [31:0] cfg_tr;
+  logic [31:0] cfg_tr_gear;
+  logic [31:0] cfg_tr_anchor;
+  logic [ 2:0] seq_state;
   logic        lc_valid;
   logic [15:0] lc_sample;
   logic        dec_strobe;
@@ -60,8 +63,9 @@ module tb_pk_tr;
       .dp_restart  (dp_restart),
       .cfg_cursor  (cfg_cursor),
       .cfg_tr      (cfg_tr),
-      .cfg_tr_gear (32'd0),
-      .cfg_tr_anchor(32'd0),
+      .cfg_tr_gear (cfg_tr_gear),
+      .cfg_tr_anchor(cfg_tr_anchor),
+      .seq_state   (seq_state),
       .lc_valid    (lc_valid),
       .lc_sample   (lc_sample),
       .dec_strobe  (dec_strobe),
@@ -88,7 +92,9 @@ module tb_pk_tr;
       .tr_sym_pre (tr_sym_pre),
       .tr_sym_fin (tr_sym_fin),
       .tr_sym_num (tr_sym_num),
-      .tr_slip_evt(tr_slip_evt)
+      .tr_slip_evt(tr_slip_evt),
+      .dec_strobe (dec_strobe),
+      .cfg_cursor (cfg_cursor)
   );
 
   // RUN CONTROL
@@ -149,6 +155,15 @@ module tb_pk_tr;
   longint l_int;
   longint l_z_prev;
   longint l_d_prev;
+  longint l_r_prev;
+  bit     l_trk;  // acquisition over
+  int     l_acq_count;  // updates made in the acquisition gear
+  int     m_val                                            [MAXN];  // interpolant values
+  int     st_init;  // sequencer state before the first decision
+  int     st_after                                         [MAXN];  // state after decision k
+  int     dec_issued;
+  longint st_set_cyc;
+  int     st_set_val;
   longint pre_cyc                                          [   $];
   int     pre_num                                          [   $];
   longint fin_cyc                                          [   $];
@@ -213,6 +228,11 @@ module tb_pk_tr;
     l_int = 0;
     l_z_prev = 0;
     l_d_prev = 0;
+    l_r_prev = 0;
+    l_trk = 0;
+    l_acq_count = 0;
+    dec_issued = 0;
+    st_set_cyc = -1;
     n_smp = 0;
     out_next = 0;
     pre_cyc.delete();
@@ -356,15 +376,49 @@ module tb_pk_tr;
   endfunction
 
   // Loop update of one decision
+  function automatic longint rnd0(input longint x, input int n);
+    return (n == 0) ? x : rnd(x, n);
+  endfunction
+
+  function automatic bit trk_state(input int st);
+    return st == PK_SEQ_TRAIN || st == PK_SEQ_DATA || st == PK_SEQ_FAIL;
+  endfunction
+
   function automatic void model_decide(input longint z, input longint d);
     longint tau;
+    longint rho;
+    longint theta;
+    longint r;
+    int st;
+    int len;
+    int kp;
+    int ki;
     bit hit;
     tau = z * l_d_prev - l_z_prev * d;
+    r = m_val[s_nk[s_dec] - m_k];
+    rho = r * l_d_prev - l_r_prev * d;
+    theta = tau;
+    if (cfg_tr_anchor[PK_TR_ANCHOR_EN])
+      theta = tau + rnd0(rho <<< 6, int'(cfg_tr_anchor[PK_TR_ANCHOR_SHIFT_LSB+:PK_TR_SHIFT_W]));
+
+    // gear of this symbol
+    st  = (s_dec == 0) ? st_init : st_after[s_dec-1];
+    len = int'(cfg_tr_gear[PK_TR_GEAR_LEN_LSB+:PK_TR_GEAR_LEN_W]);
+    if (len == 0 ? trk_state(st) : ((s_dec < (1 << 18) ? s_dec : (1 << 18) - 1) >> 6) >= len)
+      l_trk = 1;
+    kp = m_kp;
+    ki = m_ki;
+    if (cfg_tr_gear[PK_TR_GEAR_EN] && !l_trk) begin
+      kp = int'(cfg_tr_gear[PK_TR_GEAR_KP_LSB+:PK_TR_SHIFT_W]);
+      ki = int'(cfg_tr_gear[PK_TR_GEAR_KI_LSB+:PK_TR_SHIFT_W]);
+      l_acq_count++;
+    end
+
     hit = 0;
     if (m_en) begin
       longint delta;
-      l_int = clamp(l_int + ((tau <<< 16) >>> m_ki), INT_MAX, hit);
-      delta = clamp(l_int + ((tau <<< 16) >>> m_kp), STEP_MAX, hit);
+      l_int = clamp(l_int + ((theta <<< 16) >>> ki), INT_MAX, hit);
+      delta = clamp(l_int + ((theta <<< 16) >>> kp), STEP_MAX, hit);
       s_delta[s_dec] = delta;
     end else begin
       s_delta[s_dec] = l_int;
@@ -372,6 +426,7 @@ module tb_pk_tr;
     if (hit) exp_sat++;
     l_z_prev = z;
     l_d_prev = d;
+    l_r_prev = r;
     s_dec++;
   endfunction
 
@@ -477,6 +532,7 @@ module tb_pk_tr;
           int v;
           v = model_value(out_next, sat);
           if (sat) exp_sat++;
+          m_val[out_next] = v;
           got_v[out_next] = $signed(tr_ip_value);
           if (tr_ip_num != 8'(out_next))
             fail($sformatf("interpolant number %0d, expected %0d", tr_ip_num, out_next % 256));
@@ -599,9 +655,15 @@ module tb_pk_tr;
       end
     end
 
+    // sequencer state, set two cycles after each decision as the sequencer does
+    if (nxt == st_set_cyc) seq_state <= 3'(st_set_val);
+
     // decisions
     dec_strobe <= 1'b0;
     if (dec_cyc.size() > 0 && dec_cyc[0] == nxt) begin
+      st_set_cyc = nxt + 2;
+      st_set_val = st_after[dec_issued];
+      dec_issued++;
       dec_strobe   <= 1'b1;
       dfe_z_loop   <= 24'(dec_z[0]);
       dfe_fb_level <= 4'(dec_d[0]);
@@ -633,6 +695,7 @@ module tb_pk_tr;
     m_en = en;
     m_kp = kp;
     m_ki = ki;
+    seq_state = 3'(st_init);
     model_reset();
     rs_gap  = gap;
     rs_left = 4;
@@ -792,6 +855,114 @@ module tb_pk_tr;
     end_test(name);
   endtask
 
+  // Acquisition gear until the first TRAIN symbol, or for LEN * 64 decisions; a later return
+  // of the state to SYNC must not bring the acquisition gear back
+  task automatic t_gear(input int k, input int len);
+    string name;
+    int expect_acq;
+    name = $sformatf("gear_len%0d_k%0d", len, k);
+    begin_test(name);
+    src_kind = SRC_RANDOM;
+    src_amp  = 9000;
+    dec_kind = DEC_RANDOM;
+    st_init  = PK_SEQ_AGC;
+    for (int j = 0; j < MAXN; j++) begin
+      if (j < 150) st_after[j] = PK_SEQ_AGC;
+      else if (j < 400) st_after[j] = PK_SEQ_BLIND;
+      else if (j < 700) st_after[j] = PK_SEQ_SYNC;
+      else if (j < 900) st_after[j] = PK_SEQ_TRAIN;
+      else if (j < 1200) st_after[j] = PK_SEQ_SYNC;
+      else st_after[j] = PK_SEQ_DATA;
+    end
+    cfg_tr_gear = 0;
+    cfg_tr_gear[PK_TR_GEAR_KP_LSB+:PK_TR_SHIFT_W] = 5'd4;
+    cfg_tr_gear[PK_TR_GEAR_KI_LSB+:PK_TR_SHIFT_W] = 5'd12;
+    cfg_tr_gear[PK_TR_GEAR_EN] = 1'b1;
+    cfg_tr_gear[PK_TR_GEAR_LEN_LSB+:PK_TR_GEAR_LEN_W] = 12'(len);
+    cfg_tr_anchor = 0;
+    restart(k, 1, 7, 15, $urandom_range(255), $urandom_range(3));
+    run_interpolants(3600);
+    drain();
+    // symbol j takes the state after decision j - 1, so TRAIN reaches symbol 701 first
+    expect_acq = (len == 0) ? 701 : 64 * len;
+    if (l_acq_count != expect_acq)
+      fail($sformatf("%0d updates in the acquisition gear, expected %0d", l_acq_count, expect_acq));
+    cfg_tr_gear = 0;
+    st_init = PK_SEQ_IDLE;
+    for (int j = 0; j < MAXN; j++) st_after[j] = PK_SEQ_IDLE;
+    end_test(name);
+  endtask
+
+  // Reference detector added to the loop at several gains, with slips of both signs
+  task automatic t_anchor(input int k, input int shift);
+    string name;
+    name = $sformatf("anchor_s%0d_k%0d", shift, k);
+    begin_test(name);
+    src_kind = SRC_RANDOM;
+    src_amp  = 14000;
+    dec_kind = DEC_RANDOM;
+    cfg_tr_anchor = 0;
+    cfg_tr_anchor[PK_TR_ANCHOR_SHIFT_LSB+:PK_TR_SHIFT_W] = 5'(shift);
+    cfg_tr_anchor[PK_TR_ANCHOR_EN] = 1'b1;
+    restart(k, 1, 2, 9, $urandom_range(255), $urandom_range(3));
+    run_interpolants(8000);
+    src_kind = SRC_FULL;
+    run_interpolants(10000);
+    drain();
+    // At a shift of 0 the reference term of the random samples outweighs the ramp of z
+    if (shift > 0 && (n_slip_up == 0 || n_slip_down == 0)) fail("slips of both signs expected");
+    cfg_tr_anchor = 0;
+    end_test(name);
+  endtask
+
+  // Acquisition on a clean two-level signal with both gears and the anchor on
+  task automatic t_acquire_geared(input real ppm, input real tau0, input int k);
+    string name;
+    longint target;
+    longint i_acc;
+    int i_cnt;
+    name = $sformatf("acquire_geared_%0dppm_k%0d", int'(ppm), k);
+    begin_test(name);
+    for (int i = 0; i < MAXN; i++) src_sym[i] = ($urandom_range(1) != 0) ? 5 : -5;
+    src_kind = SRC_SIGNAL;
+    src_eps  = ppm * 1e-6;
+    src_tau0 = tau0;
+    dec_kind = DEC_SIGNAL;
+    cfg_tr_gear = 0;
+    cfg_tr_gear[PK_TR_GEAR_KP_LSB+:PK_TR_SHIFT_W] = 5'd10;
+    cfg_tr_gear[PK_TR_GEAR_KI_LSB+:PK_TR_SHIFT_W] = 5'd16;
+    cfg_tr_gear[PK_TR_GEAR_EN] = 1'b1;
+    cfg_tr_gear[PK_TR_GEAR_LEN_LSB+:PK_TR_GEAR_LEN_W] = 12'd40;
+    cfg_tr_anchor = 0;
+    cfg_tr_anchor[PK_TR_ANCHOR_SHIFT_LSB+:PK_TR_SHIFT_W] = 5'd4;
+    cfg_tr_anchor[PK_TR_ANCHOR_EN] = 1'b1;
+    restart(k, 1, 12, 21, 0, 0);
+    run_interpolants(16000);
+    err_acc = 0;
+    err_cnt = 0;
+    i_acc   = 0;
+    i_cnt   = 0;
+    while (m_n < 24000) begin
+      @(negedge clk);
+      if (cyc % 32 == 0) begin
+        i_acc += l_int;
+        i_cnt++;
+      end
+    end
+    drain();
+    target = longint'(src_eps * 4294967296.0);
+    $display("%s: integrator mean %0d (target %0d), mean squared error %0.5f LU^2", name,
+             i_acc / i_cnt, target, (err_cnt > 0) ? (err_acc * 256.0 / err_cnt / LU / LU) : -1.0);
+    if (i_acc / i_cnt - target > 43000 || target - i_acc / i_cnt > 43000)
+      fail("integrator not within 10 ppm of the offset");
+    if (err_cnt == 0 || err_acc * 256.0 / err_cnt / LU / LU > 0.1)
+      fail("loop did not settle on the symbol phase");
+    if (l_acq_count != 2560) fail($sformatf("%0d acquisition updates, expected 2560", l_acq_count));
+    cfg_tr_gear   = 0;
+    cfg_tr_anchor = 0;
+    end_test(name);
+  endtask
+
   task automatic t_restart_mid();
     begin_test("restart_mid_traffic");
     // A restart may cut a loop saturation event short, so this test compares values only
@@ -823,6 +994,10 @@ module tb_pk_tr;
     dp_restart = 1'b1;
     cfg_cursor = 5'd0;
     cfg_tr = 32'd0;
+    cfg_tr_gear = 32'd0;
+    cfg_tr_anchor = 32'd0;
+    st_init = PK_SEQ_IDLE;
+    seq_state = 3'd0;
     lc_valid = 1'b0;
     lc_sample = 16'd0;
     dec_strobe = 1'b0;
@@ -846,6 +1021,13 @@ module tb_pk_tr;
     t_acquire(200.0, 0.4, 4);
     t_acquire(-200.0, 1.3, 9);
     t_acquire(0.0, 0.9, 0);
+    t_gear(6, 0);
+    t_gear(17, 5);
+    t_anchor(3, 0);
+    t_anchor(12, 5);
+    t_anchor(31, 31);
+    t_acquire_geared(200.0, 0.7, 8);
+    t_acquire_geared(-200.0, 0.2, 3);
     t_restart_mid();
 
     if (u_dut.u_chk.chk_errors != 0) begin
