@@ -13,6 +13,7 @@ module pk_adapt_chk #(
     input logic        tr_sym_pre,
     input logic        mon_bnd,
     input logic [ 4:0] cfg_cursor,
+    input logic        dec_tr_free_q,
     input logic [ 5:0] adapt_wr_en,
     input logic [35:0] adapt_wr_idx,
     input logic        adapt_prop,
@@ -137,9 +138,19 @@ module pk_adapt_chk #(
     $error("biquad word written in a build without the biquad");
   end
 
+  // The timing anchor frees both taps. Writes may trail the decision that took the anchor bit,
+  // so the holds are checked only until the anchor is first seen on after restart.
+  logic tr_free_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tr_free_seen <= 1'b0;
+    else if (dp_restart) tr_free_seen <= 1'b0;
+    else if (dec_tr_free_q) tr_free_seen <= 1'b1;
+  end
+
   a_cursor_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adapt_wr_en != '0 && TR_ENABLE != 0 |-> !cursor_write)
+      adapt_wr_en != '0 && TR_ENABLE != 0 && !tr_free_seen && !dec_tr_free_q |-> !cursor_write)
   else begin
     chk_fail_count++;
     $error("cursor tap written with timing recovery built in");
@@ -147,7 +158,7 @@ module pk_adapt_chk #(
 
   a_b1_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adapt_wr_en != '0 && TR_ENABLE != 0 |-> !b1_write)
+      adapt_wr_en != '0 && TR_ENABLE != 0 && !tr_free_seen && !dec_tr_free_q |-> !b1_write)
   else begin
     chk_fail_count++;
     $error("DFE tap b1 written with timing recovery built in");

@@ -68,6 +68,7 @@ module tb_pk_adapt #(
   logic [29:0] cfg_gear_len;
   logic [31:0] cfg_freeze;
   logic [4:0] cfg_cursor;
+  logic       cfg_tr_free;
   wire [LANES-1:0] adapt_wr_en;
   wire [LANES*PK_BANK_AW-1:0] adapt_wr_idx;
   wire [LANES*PK_WORD_W-1:0] adapt_wr_data;
@@ -137,7 +138,7 @@ module tb_pk_adapt #(
       .cfg_gear_len     (cfg_gear_len),
       .cfg_freeze       (cfg_freeze),
       .cfg_cursor       (cfg_cursor),
-      .cfg_tr_free      (1'b0),
+      .cfg_tr_free      (cfg_tr_free),
       .adapt_ffe_rd_num (adapt_ffe_rd_num),
       .ffe_adapt_rd_data(ffe_adapt_rd_data),
       .adapt_wr_en      (adapt_wr_en),
@@ -263,6 +264,7 @@ module tb_pk_adapt #(
   // configuration and counts at the decision
   logic [31:0] sym_cfg_adapt[MAXK];
   bit sym_adapt_en[MAXK];
+  bit sym_tr_free[MAXK];
   int sym_sh[MAXK][4];
   bit sym_frozen[MAXK];
   int sym_gear[MAXK];
@@ -333,6 +335,7 @@ module tb_pk_adapt #(
   int cov_neg_interp;
   int cov_cursor_hold;
   int cov_b1_hold;
+  int cov_cursor_free;
   int cov_early;
 
   task automatic fail(string what);
@@ -788,6 +791,7 @@ module tb_pk_adapt #(
     sym_sh[k][2] = int'((cfg_gear_gain >> (5 * gear)) & 31);
     sym_sh[k][3] = int'((cfg_gear_pole >> (5 * gear)) & 31);
     sym_cfg_adapt[k] = cfg_adapt;
+    sym_tr_free[k] = cfg_tr_free;
     sym_adapt_en[k] = cfg_adapt_en;
 
     // groups need the TRAIN count before symbol k
@@ -835,15 +839,17 @@ module tb_pk_adapt #(
       exp_upd[word] = 1'b0;
       if (word < PK_BK_DFE) begin
         exp_upd[word] = sym_group[k][0] && sym_ffe_mask[k][word] &&
-            !(TR_ENABLE != 0 && word == int'(cfg_cursor));
+            !(TR_ENABLE != 0 && !sym_tr_free[k] && word == int'(cfg_cursor));
         if (TR_ENABLE != 0 && word == int'(cfg_cursor) && sym_group[k][0] &&
             sym_ffe_mask[k][word]) begin
-          cov_cursor_hold++;
+          if (sym_tr_free[k]) cov_cursor_free++;
+          else cov_cursor_hold++;
         end
       end else if (word < PK_BK_GAIN) begin
         exp_upd[word] = sym_group[k][1] && sym_dfe_mask[k][word-PK_BK_DFE] &&
-            !(TR_ENABLE != 0 && word == PK_BK_DFE);
-        if (TR_ENABLE != 0 && word == PK_BK_DFE && sym_group[k][1] && sym_dfe_mask[k][0]) begin
+            !(TR_ENABLE != 0 && !sym_tr_free[k] && word == PK_BK_DFE);
+        if (TR_ENABLE != 0 && !sym_tr_free[k] && word == PK_BK_DFE && sym_group[k][1] &&
+            sym_dfe_mask[k][0]) begin
           cov_b1_hold++;
         end
       end else if (word < PK_BK_P1) begin
@@ -1307,6 +1313,7 @@ module tb_pk_adapt #(
     mon_dfe_mask = '1;
     mon_tail_cfg = 32'h7 << PK_TAIL_T1_EN;
     cfg_cursor = 5'd8;
+    cfg_tr_free = 1'b0;
     n_pass = 0;
     n_fail = 0;
     n_print = 0;
@@ -1344,6 +1351,8 @@ module tb_pk_adapt #(
         bank_g[word] = bank_a[word];
       end
       if (TR_ENABLE != 0) cfg_cursor = 5'(urange(0, 31));
+      // the timing anchor frees the cursor tap and b1 in about a third of the phases
+      cfg_tr_free = urange(0, 2) == 0;
       // every phase starts from a restart
       restart_left = 3;
       seg_active   = 1'b0;
@@ -1452,6 +1461,7 @@ module tb_pk_adapt #(
     end
     if (TR_ENABLE != 0) check_cover("cursor holds", cov_cursor_hold);
     if (TR_ENABLE != 0) check_cover("b1 holds", cov_b1_hold);
+    if (TR_ENABLE != 0) check_cover("cursor taps freed by the anchor", cov_cursor_free);
     if (chk_fails != 0) begin
       n_fail += chk_fails;
       $display("checker failures: %0d", chk_fails);
