@@ -68,6 +68,11 @@ Ports
      - in
      - 1
      - asynchronous reset, active low, deasserted through a two-flop synchronizer
+   * - test_mode
+     - in
+     - 1
+     - scan test mode, low in function. High bypasses the reset synchronizer, so rst_n
+       drives every asynchronous reset of the block directly
    * - adc_strobe
      - in
      - 1
@@ -107,15 +112,15 @@ Ports
    * - prdata
      - out
      - 32
-     - APB4 read data, zero when not reading
+     - APB4 read data, registered, zero outside the completing access phase of a read
    * - pready
      - out
      - 1
-     - high except while the block is in reset (zero wait states)
+     - high except while the block is in reset and in a wait state (see "APB timing")
    * - pslverr
      - out
      - 1
-     - error response, valid in the access phase
+     - error response, registered, high only in the completing access phase
    * - dec_strobe
      - out
      - 1
@@ -517,10 +522,12 @@ stays pending through the cycle after the edge, and its EVENT bit and, for a
 capture, the new contents of S are visible from the second cycle after the
 edge. While a request is pending, STATUS.COMMIT_PEND (STATUS.CAPTURE_PEND) is
 set, and these accesses get PSLVERR and change nothing: a write to S, a second
-CMD.COMMIT, a CMD.CAPTURE, and during a capture also every read of S. Reads of
-S during a commit return S, which is the set under test. The request itself
-counts as pending from its own access phase, so a second request in the next
-access phase is refused. A commit therefore
+CMD.COMMIT, a CMD.CAPTURE, and during a capture also every read of S. An
+access is refused when the request is pending in its decode cycle (see "APB
+timing"). Reads of S during a commit return S, which is the set under test.
+The flags rise in the cycle after the access phase of the request, which is
+the earliest setup phase of the next transfer, so a second request right
+behind the first is refused. A commit therefore
 lands exactly the set that was tested, and a capture overwrites no write that
 software believes done.
 
@@ -724,12 +731,13 @@ or during restart at the end of the cycle after its access phase. The written
 value replaces the coefficient at that edge.
 
 A write is pending from the cycle after its access phase through cycle u. A
-second write to the window while one is pending gets PSLVERR and changes
-nothing. Writes 33 or more cycles apart are never refused.
+write to the window whose decode cycle (see "APB timing") finds an earlier
+write pending gets PSLVERR and changes nothing. Writes whose access phases are
+34 or more cycles apart are never refused.
 
 A read returns h[p][j] sign-extended to 32 bits, as it stands after the edge
-that ends the setup phase of the read. When a write to the same coefficient is
-pending in the setup phase, the read returns the written value instead. Reads
+that ends the decode cycle of the read. When a write to the same coefficient is
+pending in the decode cycle, the read returns the written value instead. Reads
 are answered in their access phase and never get PSLVERR.
 
 Requests that meet on one coefficient:
@@ -1504,7 +1512,8 @@ rst_n
 
 rst_n is asynchronous and active low. Its assertion takes effect at once. Its
 deassertion is synchronized and takes effect on the second rising clock edge
-after rst_n rises. While the block is in reset:
+after rst_n rises. The last reset cycle is the cycle that ends at that edge.
+While the block is in reset:
 
 * pready, pslverr, prdata, dec_strobe, dec_symbol, dec_soft, dec_error, lock
   and alarm are low.
@@ -1513,8 +1522,22 @@ after rst_n rises. While the block is in reset:
 Reset clears every register of the block to its reset value, every bank and
 echo coefficient to zero and every counter and cause to zero. CTRL resets with RESTART set, so the
 datapath stays in restart until software clears it. In the first cycle after
-reset ends pready is high and an APB access completes normally. A strobe in
-that cycle is not taken, because the datapath is in restart.
+reset ends pready is high unless that cycle is the access phase of a transfer
+whose setup phase lay in reset. Such a transfer gets one wait state (see "APB
+timing") and then completes with the data and response of a normal access. A
+strobe in the first cycle after reset is not taken, because the datapath is in
+restart.
+
+Test mode
+~~~~~~~~~
+
+While test_mode is high the reset synchronizer is bypassed and rst_n itself
+drives every asynchronous reset of the block, so scan controls them directly.
+Assertion and deassertion then both take effect at once, and the first rising
+edge after rst_n rises is the first edge out of reset. rst_n must not rise
+within the recovery time of that edge (the tester sets the timing). test_mode
+is low in function and must change only while rst_n is low. With test_mode low
+the block behaves exactly as described in "rst_n".
 
 Soft restart
 ~~~~~~~~~~~~
@@ -1538,7 +1561,9 @@ ends cycle t + 1 (t being the access phase of the request), and an rmax change
 once its projections are done. A request pending when restart begins resolves
 by the same rule, counted from its own access phase, or at the edge that ends
 the first restart cycle if that time has already passed. Writes of CURSOR are
-allowed only while restart is set, and they apply at once.
+allowed only while restart is set, and they apply at once. Restart does not
+reset the APB slave. A setup phase in a restart cycle, the last one included,
+is decoded as usual and needs no wait state.
 
 In the first cycle after restart ends, an ADC strobe is taken and fixes the
 grid, and the sequencer is in AGC.
@@ -1546,8 +1571,10 @@ grid, and the sequencer is in AGC.
 Registers
 ---------
 
-The APB slave answers with zero wait states. An access completes in its access
-phase (psel and penable high). PSLVERR is given, with no state change, for:
+The APB slave answers with zero wait states, except for the first access
+after reset (see "APB timing"). An access is decoded in its setup phase and
+completes in its access phase (psel and penable high). PSLVERR is given, with
+no state change, for:
 
 * an address that is not mapped (including the echo coefficient window when
   EC_ENABLE = 0);
@@ -1557,12 +1584,12 @@ phase (psel and penable high). PSLVERR is given, with no state change, for:
 * a write of CURSOR while restart is not set;
 * a write of MSE_CFG.SHIFT outside 4 to 8, and a write of RMAX outside its range
   (a write with any bit above bit 21 set is outside it);
-* a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK.
+* a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK;
 * a write to the echo coefficient window while an earlier write to it is
   pending (see "Echo canceller").
 
 Reads of write-only bits return zero. Fields not listed read as zero and
-ignore writes.
+ignore writes. No register clears on read, and a read changes no state.
 
 .. list-table::
    :header-rows: 1
@@ -1819,6 +1846,71 @@ The STATUS reset value shows restart active. Writes to an RW1C register clear
 the bits written as one. A cause or event that is set in the same cycle as it is
 cleared stays set.
 
+Software clears EVENT and ALARM_CAUSE by writing back the value it read. This
+clears exactly the bits that the read returned: a bit set at the edge that
+ends the read's decode cycle or later was not returned, is not written as one
+and stays set for the next read. Note that a counter write clears the whole
+count, including counts made after the read.
+
+APB timing
+~~~~~~~~~~
+
+We register the read data and the response at the end of the setup phase, so
+prdata and pslverr come from flops and no path runs from paddr to prdata in
+one cycle. APB holds paddr, pwrite, pwdata and pstrb stable from the setup
+phase into the access phase, so nothing is lost by deciding early.
+
+The decode cycle of a transfer is normally its setup phase (psel high, penable
+low). At the edge that ends the decode cycle the block takes:
+
+* the read value, from every register as it stands in the decode cycle;
+* the PSLVERR decision, from the address, pwrite, pwdata, pstrb and the state
+  in the decode cycle (pending requests, STATUS.SNAP_VALID, CTRL.RESTART and a
+  pending echo coefficient write).
+
+In the access phase that follows, pready is high, pslverr shows the decision,
+and prdata holds the read value (zero for a write or a refused access). An
+accepted write takes effect at the edge that ends its access phase, and a
+request (commit, capture, rollback, rmax change, AGC gain) is issued in that
+access phase. Outside the completing access phase prdata is zero and pslverr
+is low.
+
+A read therefore returns the value sampled by the edge that ends its decode
+cycle. A change made at that edge or later (an event, a count, a flag of the
+monitor or the sequencer) is not in the value read, and stays for the next
+read. Wherever this note says that software sees a value from cycle c, a read
+whose decode cycle is c or later returns it. A read whose setup phase
+immediately follows the access phase of a write (back to back) returns the
+written value.
+
+A setup phase in a cycle in which the block is in reset (see "rst_n") is not
+decoded. The first access phase after it finds no decode and gets one wait
+state: pready is low in that cycle, which becomes the decode cycle, and the
+access completes in the next cycle with pready high. The same holds for an
+access phase that has no setup phase. Every other transfer has zero wait
+states. Restart does not reset the APB slave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setup phase in cycle s
+     - decode cycle
+     - pready low in
+     - access completes in
+   * - outside reset
+     - s
+     - none
+     - s + 1
+   * - in reset (the last reset cycle at the latest)
+     - s + 1
+     - s + 1
+     - s + 2
+
+A CMD.ROLLBACK write whose decode cycle finds STATUS.SNAP_VALID set and whose
+access phase finds it clear (an internal restart in the decode cycle) is
+answered without PSLVERR and requests no rollback, as the restart drops any
+armed rollback.
+
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -1830,5 +1922,28 @@ Accesses that meet
 * A write of AGC_GAIN outside restart races the gain integrator. The written
   value wins in the cycle of the write, and the integrator continues from it.
 * A write of ALARM_CAUSE or EVENT in the cycle a bit is set leaves that bit set.
+* A read and an event that meet on one register (an EVENT or ALARM_CAUSE bit, a
+  counter, a STATUS bit or a status value) are ordered by the edge at which the
+  event changes the register. Inside the register block an EVENT or
+  ALARM_CAUSE bit is set and a counter counts at the edge that ends the cycle
+  of its event pulse. A STATUS bit or a status value (MSE, SNR, GOOD_MSE,
+  BLW_EST, AGC_GAIN, TR_STATUS) changes at the edge at which its source
+  changes. With the decode cycle d of the read:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - edge of the change
+       - the read returns
+       - afterwards
+     * - the edge that ends d - 1 or an earlier edge
+       - the new value
+       - a write back of the value read clears the bit
+     * - the edge that ends d (the setup edge), d + 1 (the access edge) or a
+         later edge
+       - the old value
+       - the bit stays set through a write back, and the count is in the next
+         read
+
 * CTRL.RESTART written to 1 while a commit or capture is pending completes it at
   once under the restart rules.
