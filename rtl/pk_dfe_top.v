@@ -6,6 +6,7 @@ module pk_dfe_top #(
 ) (
     clk,
     rst_n,
+    test_mode,
     adc_strobe,
     adc_sample,
     tx_strobe,
@@ -34,6 +35,7 @@ module pk_dfe_top #(
   // PORTS
   input wire clk;
   input wire rst_n;
+  input wire test_mode;
   input wire adc_strobe;
   input wire [PK_ADC_W-1:0] adc_sample;
   input wire tx_strobe;
@@ -226,6 +228,7 @@ module pk_dfe_top #(
   pk_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
+      .test_mode (test_mode),
       .rst_n_sync(rst_n_sync)
   );
 

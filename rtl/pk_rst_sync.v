@@ -2,12 +2,14 @@
 module pk_rst_sync (
     clk,
     rst_n,
+    test_mode,
     rst_n_sync
 );
 
   // PORTS
   input wire clk;
   input wire rst_n;
+  input wire test_mode;
   output wire rst_n_sync;
 
   reg [1:0] sync_q;
@@ -20,6 +22,8 @@ module pk_rst_sync (
     end
   end
 
-  assign rst_n_sync = sync_q[1];
+  // Scan takes the pin straight to every asynchronous reset, so the tester
+  // controls release without the two-edge delay.
+  assign rst_n_sync = test_mode ? rst_n : sync_q[1];
 
 endmodule

@@ -27,6 +27,7 @@ module pk_tb_top;
   // DUT PORTS
   logic        rst_n = 0;
   logic        tb_rst_n = 0;
+  logic        tb_test_mode = 0;  // scan reset bypass, driven by the tests
   wire         adc_strobe;
   wire  [11:0] adc_sample;
   wire         tx_strobe;
@@ -56,6 +57,7 @@ module pk_tb_top;
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .test_mode(tb_test_mode),
       .adc_strobe(adc_strobe),
       .adc_sample(adc_sample),
       .tx_strobe(tx_strobe),
