@@ -29,7 +29,8 @@ TOP_TESTS := \
 	main_saturate:0_0_1:16 \
 	cursor_masks:0_0_1:21 \
 	apb_regs:0_0_1:31 apb_errors:0_0_1:32 apb_commit:0_0_1:33 apb_capture:0_0_1:34 \
-	reset_hard:0_0_1:41 reset_soft:0_0_1:42 \
+	apb_read_events:0_0_1:37 \
+	reset_hard:0_0_1:41 reset_soft:0_0_1:42 reset_apb_edges:0_0_1:43 reset_test_mode:0_0_1:44 \
 	strobe_offgrid:0_0_1:51 strobe_missing:0_0_1:52 strobe_stop_data:0_0_1:53 \
 	strobe_stop_agc:0_0_1:54 strobe_budget:0_0_1:55 \
 	bank_restart:0_0_1:61 bank_rollback_cmd:0_0_1:62 bank_rollback_mse:0_0_1:63 \
@@ -37,7 +38,7 @@ TOP_TESTS := \
 	main_clean:0_0_0:15 cursor_masks:0_0_0:22 apb_regs:0_0_0:35 apb_errors:0_0_0:36 \
 	bank_rmax:0_0_0:66 \
 	ec_converge:1_0_1:71 ec_window:1_0_1:72 ec_tx_faults:1_0_1:73 ec_reset:1_0_1:74 \
-	main_clean:1_0_1:75 apb_regs:1_0_1:76 \
+	main_clean:1_0_1:75 apb_regs:1_0_1:76 apb_read_events:1_0_1:77 reset_apb_edges:1_0_1:78 \
 	tr_acquire_phase:0_1_1:81 tr_acquire_fast:0_1_1:82 tr_acquire_slow:0_1_1:83 \
 	tr_slip:0_1_1:84 tr_cursor_slips:0_1_1:85 tr_drift:0_1_1:86 apb_regs:0_1_1:87 \
 	tr_acquire_fast:1_1_1:91 tr_acquire_slow:1_1_1:92 tr_slip:1_1_1:93 tr_cursor_slips:1_1_1:94 \

@@ -172,7 +172,8 @@ package pk_ref_pkg;
     bit [11:0] adc_sample;
     bit tx_strobe;
     bit [2:0] tx_symbol;
-    bit apb_access;
+    bit apb_sel;
+    bit apb_enable;
     bit apb_write;
     bit [11:0] apb_addr;
     bit [31:0] apb_wdata;
@@ -187,10 +188,13 @@ package pk_ref_pkg;
     bit lock;
     bit alarm;
     bit restart;
+    bit apb_ready;
+    bit apb_done;  // completing access phase
     bit apb_err;
     bit [31:0] apb_rdata;
-    bit [31:0] apb_exact;  // bits of the read compared in the access cycle
+    bit [31:0] apb_exact;  // bits of the read compared exactly
     int apb_len_id;  // lenient register, or -1
+    longint apb_dec_cyc;  // decode cycle of the completing access
   } pk_out_t;
 
   // NUMBER OPERATORS
@@ -427,6 +431,18 @@ package pk_ref_pkg;
     int unsigned wr_addr;
     bit [31:0] wr_data;
     bit auto_rst_next;
+
+    // APB SLAVE
+    bit apb_decoded;  // set by a decode outside reset, cleared when the access completes
+    bit apb_dec_err;
+    bit apb_dec_write;
+    bit apb_dec_ec;  // echo coefficient read, taken after the decode edge
+    int unsigned apb_dec_addr;
+    bit [31:0] apb_dec_wdata;
+    bit [31:0] apb_dec_rdata;
+    bit [31:0] apb_dec_exact;
+    int apb_dec_len_id;
+    longint apb_dec_cyc;
 
     // HISTORY OF LENIENT REGISTERS AND PORTS
     bit [31:0] hist_val[HIST][LEN_NUM];
@@ -776,21 +792,31 @@ package pk_ref_pkg;
       return 0;
     endfunction
 
-    // APB ACCESS PHASE
-    function void apb(input pk_in_t in, inout pk_out_t o);
+    // APB DECODE
+    // Runs in the decode cycle before any state of the cycle changes, so a read returns every
+    // register as it stands in that cycle and the refusal sees the requests pending in it.
+    function void apb_decode(input pk_in_t in);
       int unsigned a = {20'd0, in.apb_addr & 12'hFFC};
       bit err = 0;
-      o.apb_len_id = -1;
-      o.apb_exact = 32'hFFFF_FFFF;
+      apb_decoded = 1;
+      apb_dec_cyc = cyc;
+      apb_dec_write = in.apb_write;
+      apb_dec_addr = a;
+      apb_dec_wdata = in.apb_wdata;
+      apb_dec_rdata = 0;
+      apb_dec_ec = 0;
+      apb_dec_len_id = -1;
+      apb_dec_exact = 32'hFFFF_FFFF;
       if (!is_mapped(a)) err = 1;
       else if (!in.apb_write) begin
         if (is_shadow(a) && capture_pend) err = 1;
+        else if (is_ec_coef(a)) apb_dec_ec = 1;
         else begin
-          o.apb_rdata = read_reg(a);
-          o.apb_len_id = lenient_id(a);
-          o.apb_exact = exact_mask(o.apb_len_id);
+          apb_dec_rdata = read_reg(a);
+          apb_dec_len_id = lenient_id(a);
+          apb_dec_exact = exact_mask(apb_dec_len_id);
           // the cycle in which a tail saturation arms its rollback is not fixed
-          if (a == R_STATUS && rb_tail_k >= 0) o.apb_exact[ST_ROLLBACK_PEND] = 0;
+          if (a == R_STATUS && rb_tail_k >= 0) apb_dec_exact[ST_ROLLBACK_PEND] = 0;
         end
       end else begin
         bit [31:0] d = in.apb_wdata;
@@ -811,14 +837,28 @@ package pk_ref_pkg;
         end else if (is_ec_coef(a)) begin
           if (!ec_write_ok(a, d)) err = 1;
         end
-        if (!err) begin
-          wr_pend = 1;
-          wr_addr = a;
-          wr_data = d;
-        end
       end
-      o.apb_err = err;
-      if (err) o.apb_rdata = 0;
+      apb_dec_err = err;
+    endfunction
+
+    // APB ACCESS PHASE
+    // An echo coefficient read is answered with the word as it stands after the decode edge,
+    // which is the word of the access cycle.
+    function void apb_complete(inout pk_out_t o);
+      apb_decoded = 0;
+      o.apb_done = 1;
+      o.apb_err = apb_dec_err;
+      o.apb_dec_cyc = apb_dec_cyc;
+      o.apb_len_id = apb_dec_len_id;
+      o.apb_exact = apb_dec_exact;
+      o.apb_rdata = 0;
+      if (apb_dec_err) return;
+      if (apb_dec_write) begin
+        wr_pend = 1;
+        wr_addr = apb_dec_addr;
+        wr_data = apb_dec_wdata;
+      end else if (apb_dec_ec) o.apb_rdata = ec_read(apb_dec_addr);
+      else o.apb_rdata = apb_dec_rdata;
     endfunction
 
     function void apply_write();
@@ -848,7 +888,8 @@ package pk_ref_pkg;
             capture_pend = 1;
             capture_t = cyc;
           end
-          if (d[CMD_ROLLBACK] && !rb_armed) begin
+          // a restart between decode and access has dropped the snapshot, so nothing is armed
+          if (d[CMD_ROLLBACK] && !rb_armed && g_valid) begin
             rb_armed = 1;
             rb_t = cyc;
           end
@@ -1358,6 +1399,7 @@ package pk_ref_pkg;
       o.apb_exact = 32'hFFFF_FFFF;
       if (in.in_reset) begin
         do_reset();
+        apb_decoded = 0;
         record_hist();
         return;
       end
@@ -1371,7 +1413,13 @@ package pk_ref_pkg;
       foreach (cnt_inc[i]) cnt_inc[i] = 0;
       auto_rst_next = 0;
       rb_req_stage = 0;
-      if (in.apb_access) apb(in, o);
+      o.apb_ready = 1;
+      if (in.apb_sel && in.apb_enable && apb_decoded) apb_complete(o);
+      else if (in.apb_sel) begin
+        // an access phase that finds no decode waits one cycle and is decoded in it
+        o.apb_ready = !in.apb_enable;
+        apb_decode(in);
+      end
       finish_requests();
 
       if (!restart_now) begin

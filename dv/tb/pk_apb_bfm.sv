@@ -19,6 +19,7 @@ module pk_apb_bfm (
     bit [31:0] data;
     bit [3:0] strb;
     int idle;
+    bit no_setup;
   } req_t;
 
   int errors = 0;
@@ -27,7 +28,10 @@ module pk_apb_bfm (
   bit busy = 0;
   bit [31:0] last_rdata;
   bit last_err;
-  longint last_access_cycle;
+  longint last_access_cycle;  // cycle in which the last transfer completed
+  longint last_setup_cycle;  // first cycle of the last transfer
+  int last_waits;  // wait states of the last transfer
+  longint wait_states = 0;
   longint cycle = 0;
   req_t req_q[$];
   int issued = 0;
@@ -42,7 +46,9 @@ module pk_apb_bfm (
 
   // TRANSFER ENGINE
   // A request queued before a rising edge starts its setup phase at that edge, so a request
-  // queued in the access cycle of the one before follows it back to back.
+  // queued in the access cycle of the one before follows it back to back. pready, pslverr and
+  // prdata are sampled a little after the falling edge, after a model standing in for the
+  // design has driven them.
   initial begin
     req_t r;
     int waited;
@@ -67,16 +73,20 @@ module pk_apb_bfm (
         penable <= 0;
         @(posedge clk);
       end
+      last_setup_cycle = cycle + 1;  // the count steps at this edge
       psel <= 1;
-      penable <= 0;
+      penable <= r.no_setup;
       pwrite <= r.wr;
       paddr <= r.addr;
       pwdata <= r.wr ? r.data : $urandom;
       pstrb <= r.wr ? r.strb : 4'b0000;
       pprot <= 3'($urandom);
-      @(posedge clk);
-      penable <= 1;
+      if (!r.no_setup) begin
+        @(posedge clk);
+        penable <= 1;
+      end
       @(negedge clk);
+      #0.1;
       waited = 0;
       while (!pready) begin
         waited++;
@@ -85,10 +95,13 @@ module pk_apb_bfm (
           break;
         end
         @(negedge clk);
+        #0.1;
       end
       last_err = pslverr;
       last_rdata = prdata;
       last_access_cycle = cycle;
+      last_waits = waited;
+      wait_states += waited;
       transfers++;
       busy = 0;
       done++;
@@ -96,10 +109,12 @@ module pk_apb_bfm (
   end
 
   // ONE TRANSFER
-  // Called at a falling edge with no idle cycles, the access phase is two cycles later.
+  // Called at a falling edge with no idle cycles, the setup phase is the next cycle and the
+  // access phase the one after it. With no_setup the access phase starts at once, as a faulty
+  // master would drive it.
   task automatic xfer(input bit wr, input bit [11:0] addr, input bit [31:0] data,
                       input bit [3:0] strb, input int idle, output bit err,
-                      output bit [31:0] rdata);
+                      output bit [31:0] rdata, input bit no_setup = 0);
     req_t r;
     int id;
     r.wr = wr;
@@ -107,6 +122,7 @@ module pk_apb_bfm (
     r.data = data;
     r.strb = strb;
     r.idle = idle;
+    r.no_setup = no_setup;
     req_q.push_back(r);
     issued++;
     id = issued;
@@ -140,10 +156,16 @@ module pk_apb_bfm (
                           wr ? "write" : "read", addr, data, strb));
   endtask
 
-  // Waits so that a transfer started next lands its access phase in the given cycle
+  // ALIGNMENT
+  // Waits so that a zero-wait transfer started next lands its access phase in the given cycle
   task automatic align_access(input longint access_cycle);
     if (cycle > access_cycle - 2) bfm_error($sformatf("access cycle %0d already passed", access_cycle));
     while (cycle < access_cycle - 2) @(negedge clk);
+  endtask
+
+  // The decode cycle of a zero-wait transfer is its setup phase
+  task automatic align_decode(input longint decode_cycle);
+    align_access(decode_cycle + 1);
   endtask
 
 endmodule

@@ -170,8 +170,10 @@ module pk_tb_top;
   longint n_reads_checked = 0;
   longint n_lat_checked = 0;
   longint max_cycles = 4_000_000;
-  bit [2:0] rst_hist = 3'b000;
+  bit [1:0] rst_edge = 2'b00;  // rst_n at the last two rising edges
   bit in_reset;
+  bit model_restart = 1;  // restart state of the model in the current cycle
+  longint model_restart_last = -1;  // last cycle of restart in the model
   bit hold_valid = 0;
   bit [2:0] held_symbol;
   bit [11:0] held_soft;
@@ -209,6 +211,12 @@ module pk_tb_top;
     return (k_cursor <= 1) ? 0 : k_cursor / 2;
   endfunction
 
+  // RESET AS THE BLOCK SEES IT
+  // The synchronizer releases the block on the second rising edge after rst_n rises, and the
+  // test-mode bypass on the first. Sampling rst_n at the edges and at the falling edge also
+  // catches a pulse that starts or ends between them.
+  always @(posedge clk) rst_edge <= {rst_edge[0], rst_n};
+
   always @(negedge clk) begin
     pk_in_t in;
     pk_out_t o;
@@ -218,26 +226,28 @@ module pk_tb_top;
     longint t_cursor;
     longint t;
     len_read_t r;
-    rst_hist = {rst_hist[1:0], rst_n};
-    in_reset = (rst_hist != 3'b111);
+    if (tb_test_mode) in_reset = !(rst_n && rst_edge[0]);
+    else in_reset = !(rst_n && rst_edge[0] && rst_edge[1]);
     access = psel && penable && pready;
-    if (!in_reset && psel && penable && !pready) fail("pready low outside reset");
     in = '0;
     in.in_reset = in_reset;
     in.adc_strobe = adc_strobe;
     in.adc_sample = adc_sample;
     in.tx_strobe = tx_strobe;
     in.tx_symbol = tx_symbol;
-    in.apb_access = access && !in_reset;
+    in.apb_sel = psel;
+    in.apb_enable = penable;
     in.apb_write = pwrite;
     in.apb_addr = paddr;
     in.apb_wdata = pwdata;
     in.apb_strb = pstrb;
     model.step(cyc, in, o);
+    model_restart = in_reset || o.restart;
+    if (!in_reset && o.restart) model_restart_last = cyc;
 `ifdef PK_MODEL_ONLY
-    mo_pready = !in_reset;
-    mo_pslverr = in.apb_access && o.apb_err;
-    mo_prdata = (in.apb_access && !pwrite && !o.apb_err) ? o.apb_rdata : 32'd0;
+    mo_pready = o.apb_ready;
+    mo_pslverr = o.apb_done && o.apb_err;
+    mo_prdata = o.apb_done ? o.apb_rdata : 32'd0;
     if (o.dec_strobe) begin
       mo_dec_symbol = o.dec_symbol;
       mo_dec_soft = o.dec_soft;
@@ -266,13 +276,15 @@ module pk_tb_top;
       lat_count = 0;
       cursor_reg = 0;
     end else begin
-      if (pready !== 1'b1) fail("pready not high outside reset");
-
       // APB
+      if (pready !== o.apb_ready)
+        fail($sformatf("pready %b, model %b (psel %b penable %b)", pready, o.apb_ready, psel,
+                       penable));
       if (access && trace)
         $display("[trace] %0d %s 0x%03h wdata %08h | dut err %b rdata %08h | model err %b rdata %08h",
                  cyc, pwrite ? "W" : "R", paddr, pwdata, pslverr, prdata, o.apb_err, o.apb_rdata);
-      if (access) begin
+      if (access && !o.apb_done) fail($sformatf("access to 0x%03h completed, model waits", paddr));
+      if (access && o.apb_done) begin
         if (pwrite && !pslverr && paddr[11:2] == (R_CURSOR >> 2)) cursor_reg = int'(pwdata[4:0]);
         if (pslverr !== o.apb_err)
           fail($sformatf("%s 0x%03h: pslverr %b, model %b", pwrite ? "write" : "read", paddr,
@@ -284,7 +296,7 @@ module pk_tb_top;
             fail($sformatf("read 0x%03h: 0x%08h, model 0x%08h (compared bits %08h)", paddr,
                            prdata, o.apb_rdata, mask));
           if (!strict_reads && o.apb_len_id >= 0) begin
-            r.c = cyc;
+            r.c = o.apb_dec_cyc;
             r.id = o.apb_len_id;
             r.value = prdata;
             r.addr = paddr;
@@ -294,6 +306,7 @@ module pk_tb_top;
       end
       if (!(access && !pwrite) && prdata !== 32'd0)
         fail($sformatf("prdata 0x%08h outside a read access", prdata));
+      if (!access && pslverr !== 1'b0) fail("pslverr outside a completing access phase");
 
       // DECISIONS
       if (dec_strobe !== o.dec_strobe) begin

@@ -128,14 +128,14 @@ task automatic test_apb_regs();
   rd(R_EVENT, d);
   if (!d[EV_COMMIT_DONE]) fail("COMMIT_DONE cleared in the cycle it was set");
 
-  // a counter that counts in the cycle it is cleared reads one
+  // a counter that counts in the cycle it is cleared reads one, in a read decoded after the count
   wr(12'(R_SHADOW + 4 * W_P2), 32'h80_0001);
   wr(R_CMD, 32'd1 << CMD_COMMIT);
   t = u_apb.last_access_cycle;
   u_apb.align_access(t + 8);
   wr(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), 32'h1234);
   strict_reads = 1;
-  rd(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), d);
+  u_apb.read(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), d, 1);
   strict_reads = 0;
   if (d != 1) fail($sformatf("CNT_COMMIT_REFUSED reads %0d after a clear in its counting cycle", d));
   wr(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), 0);
@@ -338,7 +338,7 @@ task automatic test_apb_commit();
     u_apb.align_access(b);
     wr(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), 0);
     strict_reads = 1;
-    rd(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), d);
+    u_apb.read(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), d, 1);
     strict_reads = 0;
     if (d != 1) fail($sformatf("CNT_COMMIT_REFUSED reads %0d", d));
   end
@@ -399,4 +399,153 @@ task automatic test_apb_capture();
   end
   wait_decisions(10);
   min_decisions = 100;
+endtask
+
+// READS THAT MEET EVENTS
+// A read returns every register as of the edge that ends its decode cycle. Software clears
+// EVENT and ALARM_CAUSE by writing back the value read, so a bit set at that edge or later must
+// survive the write-back and show in the next read.
+
+// Reads EVENT with its decode cycle at decode_at, writes the value back and reads again once the
+// event is surely in. Exactly one of the two reads may return the bit.
+task automatic read_and_clear_event(input longint decode_at, input int bit_index,
+                                    input longint settle_until, output bit first);
+  bit [31:0] d;
+  bit [31:0] again;
+  u_apb.align_decode(decode_at);
+  rd(R_EVENT, d);
+  first = d[bit_index];
+  wr(R_EVENT, d);
+  wait_until(settle_until);
+  rd(R_EVENT, again);
+  if (again[bit_index] == first)
+    fail($sformatf("EVENT bit %0d read %b at decode cycle %0d and %b after the write-back",
+                   bit_index, first, decode_at, again[bit_index]));
+  wr(R_EVENT, 32'hFF);
+endtask
+
+task automatic test_apb_read_events();
+  bit [31:0] d;
+  bit [31:0] again;
+  bit first;
+  longint t;
+  longint b;
+  longint e;
+  int unsigned c0;
+  reset_dut();
+  wr(R_CTRL, CTRL_HOLD);
+  random_bank();
+  write_shadow();
+
+  // STATUS.COMMIT_PEND in every cycle of a commit in restart, which resolves at the edge that
+  // ends t + 8 and stays pending for software through t + 9
+  for (int off = 1; off <= 12; off++) begin
+    wr(R_CMD, 32'd1 << CMD_COMMIT);
+    t = u_apb.last_access_cycle;
+    u_apb.align_decode(t + off);
+    rd(R_STATUS, d);
+    if (d[ST_COMMIT_PEND] != (off <= 9))
+      fail($sformatf("COMMIT_PEND %b in a read decoded %0d cycles after the commit",
+                     d[ST_COMMIT_PEND], off));
+    wait_until(t + 12);
+    wr(R_EVENT, 32'hFF);
+  end
+
+  // EVENT.COMMIT_DONE, visible from t + 10, read and written back in every cycle around it
+  for (int off = 1; off <= 14; off++) begin
+    wr(R_CMD, 32'd1 << CMD_COMMIT);
+    t = u_apb.last_access_cycle;
+    read_and_clear_event(t + off, EV_COMMIT_DONE, t + off + 8, first);
+    if (first != (off >= 10))
+      fail($sformatf("COMMIT_DONE %b in a read decoded %0d cycles after the commit", first, off));
+  end
+
+  // a refused commit: EVENT.COMMIT_REFUSED and CNT_COMMIT_REFUSED in every cycle around it
+  wr(12'(R_SHADOW + 4 * W_P1), 32'h7F_FFFF);
+  for (int off = 1; off <= 14; off++) begin
+    wr(R_CMD, 32'd1 << CMD_COMMIT);
+    t = u_apb.last_access_cycle;
+    read_and_clear_event(t + off, EV_COMMIT_REFUSED, t + off + 8, first);
+    if (first != (off >= 10))
+      fail($sformatf("COMMIT_REFUSED %b in a read decoded %0d cycles after the commit", first,
+                     off));
+  end
+  for (int off = 1; off <= 20; off++) begin
+    wr(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), 0);
+    wr(R_CMD, 32'd1 << CMD_COMMIT);
+    t = u_apb.last_access_cycle;
+    u_apb.align_decode(t + off);
+    rd(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), d);
+    if (d > 1 || (off <= 8 && d != 0) || (off >= 18 && d != 1))
+      fail($sformatf("CNT_COMMIT_REFUSED %0d in a read decoded %0d cycles after the commit", d,
+                     off));
+    wait_until(t + 30);
+    rd(12'(R_CNT + 4 * CNT_COMMIT_REFUSED), d);
+    if (d != 1) fail($sformatf("CNT_COMMIT_REFUSED %0d after one refused commit", d));
+    wr(R_EVENT, 32'hFF);
+  end
+
+  // the same at a boundary with the datapath running: a refused commit resolves at boundary b,
+  // pending shows through b + 1 and COMMIT_REFUSED from b + 2
+  src_init(27, 0.002);
+  wr(R_CTRL, CTRL_RUN);
+  wait_cycles(200);
+  for (int off = -3; off <= 4; off++) begin
+    b = model.next_bound(cyc + 60);
+    u_apb.align_access(b - 8);
+    wr(R_CMD, 32'd1 << CMD_COMMIT);
+    t = u_apb.last_access_cycle;
+    b = model.next_bound(t + 8);
+    u_apb.align_decode(b + off);
+    rd(R_STATUS, d);
+    if (d[ST_COMMIT_PEND] != (off <= 1))
+      fail($sformatf("COMMIT_PEND %b in a read decoded %0d cycles after the boundary",
+                     d[ST_COMMIT_PEND], off));
+    read_and_clear_event(b + off + 2, EV_COMMIT_REFUSED, b + off + 12, first);
+    if (first != (off >= 0))
+      fail($sformatf("COMMIT_REFUSED %b in a read decoded %0d cycles after the boundary", first,
+                     off + 2));
+  end
+  wr(12'(R_SHADOW + 4 * W_P1), 32'h0);
+
+  // an ADC strobe off the grid in cycle e: ALARM_CAUSE.ADC_STROBE read and written back in
+  // every cycle around it. The cause follows within 8 cycles, so it is in the register for a
+  // read decoded at e + 9 and never for one decoded at e.
+  wr(R_ALARM_CAUSE, 32'hFF);
+  for (int off = -3; off <= 12; off++) begin
+    e = model.grid0 + 16 * ((cyc - model.grid0) / 16 + 3) + 5;
+    adc_extra_value = 12'($urandom);
+    adc_extra_at = e;
+    u_apb.align_decode(e + off);
+    rd(R_ALARM_CAUSE, d);
+    wr(R_ALARM_CAUSE, d);
+    wait_until(e + 24);
+    rd(R_ALARM_CAUSE, again);
+    if (again[0] == d[0])
+      fail($sformatf("ADC_STROBE read %b at decode offset %0d and %b after the write-back", d[0],
+                     off, again[0]));
+    if ((off <= 0 && d[0]) || (off >= 9 && !d[0]))
+      fail($sformatf("ADC_STROBE %b in a read decoded %0d cycles after the strobe", d[0], off));
+    wr(R_ALARM_CAUSE, 32'hFF);
+  end
+
+  // CNT_ADC_SPACING in every cycle around the strobe, counted once and never before it
+  for (int off = -3; off <= 12; off++) begin
+    qrd(12'(R_CNT + 4 * CNT_ADC_SPACING), d);
+    c0 = d;
+    e = model.grid0 + 16 * ((cyc - model.grid0) / 16 + 3) + 5;
+    adc_extra_value = 12'($urandom);
+    adc_extra_at = e;
+    u_apb.align_decode(e + off);
+    rd(12'(R_CNT + 4 * CNT_ADC_SPACING), d);
+    if (d < c0 || d > c0 + 1 || (off <= 0 && d != c0) || (off >= 9 && d != c0 + 1))
+      fail($sformatf("CNT_ADC_SPACING %0d from %0d in a read decoded %0d cycles after the strobe",
+                     d, c0, off));
+    wait_until(e + 24);
+    rd(12'(R_CNT + 4 * CNT_ADC_SPACING), d);
+    if (d != c0 + 1) fail($sformatf("CNT_ADC_SPACING %0d after one strobe off the grid from %0d", d, c0));
+  end
+  qwr(R_ALARM_CAUSE, 32'hFF);
+  wait_cycles(20);
+  read_monitors();
 endtask

@@ -41,8 +41,8 @@ task automatic test_reset_hard();
     wait_decisions(30);
   end
 
-  // last, a write whose access phase waits through a reset with pready low and completes in
-  // the first cycle after it
+  // last, a write whose access phase waits through a reset with pready low, gets one wait
+  // state after it and completes in the second cycle after it
   @(posedge clk);
   rst_n <= 0;
   fork
@@ -129,4 +129,229 @@ task automatic test_reset_soft();
   read_monitors();
   if (n_restart_lock_checks == 0) fail("no restart was written while locked");
   min_decisions = 800;
+endtask
+
+// ACCESSES AT THE END OF A RESET
+
+function automatic bit [31:0] build_word();
+  return 32'h1 | (32'(EC) << 8) | (32'(TR) << 9) | (32'(BIQUAD) << 10) | (32'(LAT) << 16);
+endfunction
+
+// One transfer of the given kind with its setup phase in cycle setup_at, checked against the
+// cycle it must complete in. Kinds: 0 read of BUILD, 1 unmapped read, 2 unmapped write,
+// 3 write of AGC_LEN and its read-back.
+task automatic edge_access(input int kind, input longint setup_at, input longint complete_at,
+                           input string where);
+  bit e;
+  bit [31:0] d;
+  bit [31:0] value = 32'h100 + 32'($urandom % 'h1000);
+  wait_until(setup_at - 1);
+  if (cyc != setup_at - 1 || u_apb.busy)
+    fail($sformatf("%s: setup phase %0d cannot be placed", where, setup_at));
+  case (kind)
+    0: u_apb.xfer(0, R_BUILD, 0, 4'h0, 0, e, d);
+    1: u_apb.xfer(0, 12'h0D8, 0, 4'h0, 0, e, d);
+    2: u_apb.xfer(1, 12'h1FC, value, 4'hF, 0, e, d);
+    default: u_apb.xfer(1, R_AGC_LEN, value, 4'hF, 0, e, d);
+  endcase
+  if (u_apb.last_setup_cycle != setup_at || u_apb.last_access_cycle != complete_at)
+    fail($sformatf("%s: kind %0d set up in %0d completed in %0d, expected %0d and %0d", where,
+                   kind, u_apb.last_setup_cycle, u_apb.last_access_cycle, setup_at, complete_at));
+  case (kind)
+    0: if (e || d != build_word())
+        fail($sformatf("%s: BUILD read 0x%08h pslverr %b, expected 0x%08h", where, d, e,
+                       build_word()));
+    1, 2: if (!e || d != 0)
+        fail($sformatf("%s: unmapped %s answered pslverr %b data 0x%08h", where,
+                       kind == 1 ? "read" : "write", e, d));
+    default: begin
+      if (e) fail($sformatf("%s: AGC_LEN write refused", where));
+      rd(R_AGC_LEN, d);
+      if (d != value) fail($sformatf("%s: AGC_LEN reads 0x%08h after writing 0x%08h", where, d, value));
+    end
+  endcase
+endtask
+
+// Releases rst_n at the rising edge that starts cycle rise_at, in the given mode, with an access
+// whose setup phase is pos cycles after the last reset cycle. The synchronizer makes the cycle
+// after rise_at the last reset cycle, the bypass rise_at itself.
+task automatic reset_with_access(input bit scan, input int kind, input int pos);
+  longint rise_at;
+  longint last;
+  longint setup_at;
+  longint complete_at;
+  @(posedge clk);
+  rst_n <= 0;
+  repeat (2) @(posedge clk);
+  tb_test_mode = scan;
+  @(negedge clk);
+  rise_at = cyc + 3;
+  last = scan ? rise_at : rise_at + 1;
+  setup_at = last + pos;
+  // one wait state after reset for a setup phase taken in it
+  complete_at = (pos <= 0) ? last + 2 : setup_at + 1;
+  fork
+    begin
+      wait_until(rise_at - 1);
+      @(posedge clk);
+      rst_n <= 1;
+    end
+    edge_access(kind, setup_at, complete_at,
+                $sformatf("%s reset, setup phase %0d cycles after the last reset cycle",
+                          scan ? "test-mode" : "rst_n", pos));
+  join
+  wait_cycles(4);
+endtask
+
+// Waits until the model shows that the next cycle is a one-cycle internal restart
+task automatic wait_restart_next();
+  longint limit = cyc + 200;
+  do begin
+    @(negedge clk);
+    #0.2;
+  end while (!(model.restart_q && !model_restart) && cyc < limit);
+  if (cyc >= limit) fail("no internal restart seen");
+endtask
+
+task automatic test_reset_apb_edges();
+  bit [31:0] d;
+  bit e;
+  longint r;
+  reset_dut();
+
+  // rst_n with the synchronizer: the setup phase before, in and after the last reset cycle
+  for (int kind = 0; kind < 4; kind++)
+    for (int pos = -1; pos <= 1; pos++) reset_with_access(0, kind, pos);
+
+  // an access phase without a setup phase waits one cycle like the first access after reset
+  for (int kind = 0; kind < 2; kind++) begin
+    u_apb.xfer(0, kind == 0 ? R_BUILD : 12'h0D8, 0, 4'h0, 0, e, d, 1);
+    if (u_apb.last_waits != 1) fail($sformatf("access without setup phase waited %0d cycles", u_apb.last_waits));
+    if (kind == 0 && (e || d != build_word())) fail($sformatf("BUILD without setup phase 0x%08h", d));
+    if (kind == 1 && !e) fail("unmapped read without setup phase was not refused");
+  end
+
+  // a write that ends the restart, then accesses back to back in the first cycles after it
+  wr(R_CTRL, CTRL_RUN);
+  r = u_apb.last_access_cycle;
+  edge_access(0, r + 1, r + 2, "first cycle after restart");
+  edge_access(1, r + 3, r + 4, "third cycle after restart");
+  wr(R_CTRL, CTRL_HOLD);
+  wr(R_CTRL, CTRL_RUN);
+  r = u_apb.last_access_cycle;
+  edge_access(2, r + 1, r + 2, "first cycle after restart");
+  wr(R_CTRL, CTRL_HOLD);
+  wr(R_CTRL, CTRL_RUN);
+  r = u_apb.last_access_cycle;
+  edge_access(3, r + 1, r + 2, "first cycle after restart");
+
+  // internal restarts of one cycle from the AGC budget: the setup phase in the cycle before,
+  // in the restart cycle (its last) and in the first cycle after it
+  wr(R_BUDGET_AGC, 1);
+  wr(R_CTRL, CTRL_RUN | (32'd1 << CTRL_AUTO_RESTART));
+  for (int kind = 0; kind < 4; kind++)
+    for (int pos = -1; pos <= 1; pos++) begin
+      wait_restart_next();
+      r = cyc + 1;
+      // the restarts repeat with the budget, so the one before is placed from their spacing
+      if (pos < 0) begin
+        longint period;
+        wait_until(r + 1);
+        wait_restart_next();
+        period = cyc + 1 - r;
+        r = cyc + 1 + period;
+      end
+      edge_access(kind, r + pos, r + pos + 1,
+                  $sformatf("internal restart, setup phase %0d cycles after it", pos));
+      if (pos <= 0 && model_restart_last != r)
+        fail($sformatf("internal restart expected in cycle %0d, the model had it in %0d", r,
+                       model_restart_last));
+    end
+  wr(R_CTRL, CTRL_HOLD);
+  wr(R_BUDGET_AGC, 32'h2000);
+  qrd(R_ALARM_CAUSE, d);
+  qwr(R_ALARM_CAUSE, 32'hFF);
+  read_monitors();
+endtask
+
+// SCAN RESET BYPASS
+// rst_n falls a little after a falling edge, in the access phase of a read, and the outputs
+// must be low before the next rising edge. It rises a little after a later falling edge: with
+// test_mode the next rising edge is the first out of reset, without it the second.
+task automatic async_reset_pulse(input bit scan, input int low_edges);
+  bit e;
+  bit [31:0] d;
+  longint fall_cyc;
+  longint last;
+  longint setup_at;
+
+  // alarm high from a strobe off the grid, and a read in flight
+  wr(R_CTRL, CTRL_RUN);
+  wait_cycles(40);
+  adc_extra_value = 12'($urandom);
+  adc_extra_at = model.grid0 + 16 * ((cyc - model.grid0) / 16 + 2) + 5;
+  wait_until(adc_extra_at + 12);
+  if (alarm !== 1'b1) fail("alarm did not rise for a strobe off the grid");
+  fork
+    u_apb.xfer(0, R_BUILD, 0, 4'h0, 0, e, d);
+  join_none
+  wait_cycles(2);
+  if (!(psel && penable && pready && prdata == build_word()))
+    fail("BUILD read not in its access phase before the reset");
+
+  // assertion
+  #0.3;
+  rst_n = 0;
+  fall_cyc = cyc;
+  #0.4;
+  if (pready !== 1'b0 || prdata !== 32'd0 || pslverr !== 1'b0 || alarm !== 1'b0 ||
+      lock !== 1'b0 || dec_strobe !== 1'b0)
+    fail($sformatf("%s: outputs not low within the cycle rst_n fell: pready %b prdata %h alarm %b",
+                   scan ? "test mode" : "function", pready, prdata, alarm));
+  wait fork;
+  if (e || d != build_word()) fail("BUILD read before the reset was answered wrongly");
+  tb_test_mode = scan;
+
+  // release, with a read of BUILD set up in the last reset cycle
+  last = scan ? fall_cyc + low_edges : fall_cyc + low_edges + 1;
+  setup_at = last;
+  fork
+    begin
+      wait_until(fall_cyc + low_edges);
+      #0.3;
+      rst_n = 1;
+    end
+    edge_access(0, setup_at, last + 2,
+                $sformatf("%s reset of %0d edges, setup phase in the last reset cycle",
+                          scan ? "test-mode" : "rst_n", low_edges));
+  join
+  rd(R_AGC_LEN, d);
+  if (d != 32'h400) fail($sformatf("AGC_LEN 0x%08h after the reset, expected its reset value", d));
+  rd(R_STATUS, d);
+  if (d != 32'h400) fail($sformatf("STATUS 0x%08h after the reset, expected 0x400", d));
+endtask
+
+task automatic test_reset_test_mode();
+  bit [31:0] d;
+  reset_dut();
+  wr(R_AGC_LEN, 77);
+
+  // function mode first, then the bypass with a pulse that spans one rising edge and with a
+  // longer one, then function mode again
+  async_reset_pulse(0, 1);
+  async_reset_pulse(1, 1);
+  wr(R_AGC_LEN, 78);
+  async_reset_pulse(1, 3);
+
+  // accesses around the end of a reset held from rising edges
+  for (int kind = 0; kind < 4; kind++)
+    for (int pos = -1; pos <= 1; pos++) reset_with_access(1, kind, pos);
+
+  // a short run in test mode, then back to function mode
+  wr(R_CTRL, CTRL_RUN);
+  wait_cycles(300);
+  read_monitors();
+  reset_with_access(0, 0, 0);
+  async_reset_pulse(0, 2);
+  rd(R_BUILD, d);
 endtask
