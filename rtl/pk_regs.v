@@ -1,4 +1,4 @@
-// APB4 register slave with zero wait states, holding configuration, events and bank S.
+// APB4 register slave with a registered read, holding configuration, events and bank S.
 module pk_regs #(
     parameter integer EC_ENABLE = 0,
     parameter integer TR_ENABLE = 0,
@@ -253,14 +253,20 @@ module pk_regs #(
 
   // ACCESS DECODE
   wire [PK_APB_AW-1:0] regs_addr;
-  wire regs_access;
-  wire regs_write;
+  wire regs_decode;
+  wire regs_complete;
   wire regs_wr_ok;
-  wire regs_rd_ok;
   reg regs_mapped;
   reg regs_read_only;
   reg [PK_REG_W-1:0] regs_rd_word;
   wire regs_err;
+
+  // RESPONSE
+  reg regs_decoded_q;
+  reg regs_write_q;  // accepted write, lands in the access phase
+  reg regs_err_q;
+  reg regs_ec_read_q;
+  reg [PK_REG_W-1:0] regs_rdata_q;
 
   // REGISTER SELECTS
   wire regs_sel_cmd;
@@ -352,16 +358,45 @@ module pk_regs #(
   wire [PK_CNT_NUM*PK_CNT_W-1:0] regs_cnt_value;
   wire regs_sat_any;
 
-  // ACCESS PHASE
+  // DECODE AND RESPONSE
+  // A transfer is decoded at the end of its setup phase, as APB holds the
+  // address into the access phase, so PRDATA and PSLVERR leave flops. A setup
+  // edge in reset decodes nothing, and the access phase then waits one cycle
+  // and decodes itself.
   assign regs_addr = {paddr[PK_APB_AW-1:2], 2'b00};
-  assign regs_access = psel & penable & rst_n;
-  assign regs_write = regs_access & pwrite;
-  assign regs_wr_ok = regs_write & ~regs_err;
-  assign regs_rd_ok = regs_access & ~pwrite & ~regs_err;
+  assign regs_decode = psel & (~penable | ~regs_decoded_q);
+  assign regs_complete = psel & penable & regs_decoded_q;
+  assign regs_wr_ok = regs_complete & regs_write_q;
 
-  assign pready = rst_n;
-  assign pslverr = regs_access & regs_err;
-  assign prdata = regs_rd_ok ? regs_rd_word : {PK_REG_W{1'b0}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_decoded_q <= 1'b0;
+      regs_write_q <= 1'b0;
+      regs_err_q <= 1'b0;
+      regs_ec_read_q <= 1'b0;
+      regs_rdata_q <= {PK_REG_W{1'b0}};
+    end else begin
+      regs_decoded_q <= regs_decode;
+      if (regs_decode) begin
+        regs_write_q <= pwrite & ~regs_err;
+        regs_err_q <= regs_err;
+        regs_ec_read_q <= ~pwrite & ~regs_err & regs_sel_ec;
+        regs_rdata_q <= (pwrite | regs_err) ? {PK_REG_W{1'b0}} : regs_rd_word;
+      end else begin
+        regs_write_q <= 1'b0;
+        regs_err_q <= 1'b0;
+        regs_ec_read_q <= 1'b0;
+        regs_rdata_q <= {PK_REG_W{1'b0}};
+      end
+    end
+  end
+
+  assign pready = rst_n & ~(psel & penable & ~regs_decoded_q);
+  assign pslverr = regs_err_q;
+
+  // The echo word arrives from the store in the access phase.
+  assign prdata = regs_ec_read_q ?
+      {{(PK_REG_W - PK_EC_CW) {ec_rdata[PK_EC_CW-1]}}, ec_rdata} : regs_rdata_q;
 
   // REGISTER SELECTS
   assign regs_sel_ctrl = regs_addr == PK_REG_CTRL;
@@ -390,8 +425,9 @@ module pk_regs #(
       regs_addr[PK_APB_AW-1:CNT_INDEX_W+2] == PK_REG_CNT_BASE[PK_APB_AW-1:CNT_INDEX_W+2];
 
   // PENDING REQUESTS
-  // The monitor's flags rise in the cycle after a request, so they already
-  // refuse a second request in the next access phase.
+  // The monitor's flags rise in the cycle after a request, which is the
+  // earliest setup phase of the next transfer, so they refuse a request
+  // right behind it.
   assign regs_commit_busy = mon_commit_pend;
   assign regs_capture_busy = mon_capture_pend;
   assign regs_rmax_busy = mon_rmax_pend;
@@ -517,9 +553,7 @@ module pk_regs #(
           };
         end else if (regs_sel_cnt) begin
           regs_rd_word = {{(PK_REG_W - PK_CNT_W) {1'b0}}, regs_cnt_word};
-        end else if (regs_sel_ec) begin
-          regs_rd_word = {{(PK_REG_W - PK_EC_CW) {ec_rdata[PK_EC_CW-1]}}, ec_rdata};
-        end else begin
+        end else if (!regs_sel_ec) begin
           regs_mapped = 1'b0;
         end
       end
@@ -642,7 +676,9 @@ module pk_regs #(
   // REQUESTS TO THE MONITOR AND THE LINE CONDITIONER
   assign regs_commit_req = regs_wr_ok & regs_sel_cmd & pwdata[PK_CMD_COMMIT];
   assign regs_capture_req = regs_wr_ok & regs_sel_cmd & pwdata[PK_CMD_CAPTURE];
-  assign regs_rollback_req = regs_wr_ok & regs_sel_cmd & pwdata[PK_CMD_ROLLBACK];
+  // A restart between the decode and the access phase takes the snapshot, and
+  // the rollback is dropped as restart drops an armed one.
+  assign regs_rollback_req = regs_wr_ok & regs_sel_cmd & pwdata[PK_CMD_ROLLBACK] & mon_snap_valid;
 
   // The new rmax and gain are passed on in the write cycle itself. The gain
   // is valid only with its strobe, and AGC_GAIN reads the gain in use.
@@ -656,8 +692,8 @@ module pk_regs #(
       regs_ctrl_q[PK_CTRL_RESTART];
 
   // ECHO COEFFICIENT ACCESS
-  // The read starts in the setup phase, so the word is there in the access phase.
-  assign regs_ec_rd = psel & ~penable & ~pwrite & rst_n & regs_sel_ec;
+  // The read starts in the decode cycle, so the word is there in the access phase.
+  assign regs_ec_rd = regs_decode & ~pwrite & rst_n & regs_sel_ec;
   assign regs_ec_wr = regs_wr_ok & regs_sel_ec;
   assign regs_ec_wdata = pwdata[PK_EC_CW-1:0];
 

@@ -63,6 +63,8 @@ module pk_regs_chk #(
 
   // ACCESS CLASSES
   logic access;
+  logic complete;
+  logic decode;
   logic write;
   logic accepted_write;
   logic [PK_APB_AW-1:0] addr;
@@ -77,6 +79,13 @@ module pk_regs_chk #(
 
   // PREVIOUS CYCLE
   logic setup_q;
+  logic decoded_q;
+  logic dec_commit_pend_q;
+  logic dec_capture_pend_q;
+  logic dec_capture_done_q;
+  logic dec_rmax_pend_q;
+  logic dec_snap_valid_q;
+  logic dec_restart_q;
   logic [PK_APB_AW+PK_REG_W+4:0] bus_request_q;
   logic [PK_REG_W*8-1:0] cfg_wide_q;
   logic [PK_MSE_W*6+24*5+16+8+20+4+5+PK_ALM_W-1:0] cfg_narrow_q;
@@ -87,7 +96,9 @@ module pk_regs_chk #(
   logic [PK_CNT_NUM*PK_CNT_W-1:0] cnt_value_q;
 
   assign access = psel && penable;
-  assign write = access && pwrite;
+  assign complete = access && pready;
+  assign decode = psel && (!penable || !pready);
+  assign write = complete && pwrite;
   assign accepted_write = write && !pslverr;
   assign addr = {paddr[PK_APB_AW-1:2], 2'b00};
   assign at_shadow = (addr >= PK_REG_SHADOW) && (addr <= SHADOW_LAST);
@@ -96,7 +107,7 @@ module pk_regs_chk #(
       (addr == PK_REG_BUILD) || (addr == PK_REG_STATUS) || (addr == PK_REG_BLW_EST) ||
       (addr == PK_REG_TR_STATUS) || (addr == PK_REG_MSE) || (addr == PK_REG_SNR) ||
       (addr == PK_REG_GOOD_MSE);
-  assign busy_any = mon_commit_pend || mon_capture_pend || mon_rmax_pend;
+  assign busy_any = dec_commit_pend_q || dec_capture_pend_q || dec_rmax_pend_q;
   assign bus_request = {paddr, pwrite, pwdata, pstrb};
   assign requests = {regs_commit_req, regs_capture_req, regs_rollback_req};
 
@@ -129,7 +140,17 @@ module pk_regs_chk #(
 
   always_ff @(posedge clk) begin
     // An access phase held by pready low, as in reset, counts as the setup of its completion.
-    setup_q <= psel && (!penable || !pready);
+    setup_q <= decode;
+    // Only a setup edge outside reset decodes, so a setup phase in reset leaves this clear.
+    decoded_q <= rst_n && decode;
+    if (decode) begin
+      dec_commit_pend_q <= mon_commit_pend;
+      dec_capture_pend_q <= mon_capture_pend;
+      dec_capture_done_q <= mon_capture_done;
+      dec_rmax_pend_q <= mon_rmax_pend;
+      dec_snap_valid_q <= mon_snap_valid;
+      dec_restart_q <= regs_restart;
+    end
     bus_request_q <= bus_request;
     cfg_wide_q <= cfg_wide;
     cfg_narrow_q <= cfg_narrow;
@@ -140,10 +161,18 @@ module pk_regs_chk #(
     cnt_value_q <= cnt_value;
   end
 
-  // RESET
+  // RESET AND WAIT STATE
   a_pready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) pready)
-  else $error("pready low outside reset");
+  assert property (@(posedge clk) disable iff (!rst_n) !access |-> pready)
+  else $error("pready low outside an access phase");
+
+  a_wait_undecoded :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> pready == decoded_q)
+  else $error("pready differs from the decode of the setup phase");
+
+  a_wait_once :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |=> pready)
+  else $error("more than one wait state");
 
   // Checked in the middle of the cycle, because the reset is asynchronous and flops take their
   // reset value only at the first edge when the simulation starts in reset.
@@ -175,11 +204,11 @@ module pk_regs_chk #(
 
   // RESPONSE
   a_err_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access)
-  else $error("pslverr outside an access phase");
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> complete)
+  else $error("pslverr outside a completing access phase");
 
   a_rdata_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> prdata == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !(complete && !pwrite) |-> prdata == '0)
   else $error("prdata not zero outside a read");
 
   a_rdata_err :
@@ -196,17 +225,18 @@ module pk_regs_chk #(
   else $error("write to a read-only register accepted");
 
   a_err_ec_window :
-  assert property (@(posedge clk) disable iff (!rst_n) access && at_ec && (EC_ENABLE == 0) |-> pslverr)
+  assert property (@(posedge clk) disable iff (!rst_n) complete && at_ec && (EC_ENABLE == 0) |-> pslverr)
   else $error("access to the unbuilt echo window accepted");
 
   a_err_shadow_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   write && at_shadow && (mon_commit_pend || mon_capture_pend) |-> pslverr)
+                   write && at_shadow && (dec_commit_pend_q || dec_capture_pend_q) |-> pslverr)
   else $error("write to S accepted while a commit or capture is pending");
 
   a_err_shadow_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   access && at_shadow && (mon_capture_pend || mon_capture_done) |-> pslverr)
+                   complete && at_shadow && (dec_capture_pend_q || dec_capture_done_q) |->
+                   pslverr)
   else $error("access to S accepted while a capture is pending");
 
   a_err_cmd_word :
@@ -221,23 +251,23 @@ module pk_regs_chk #(
 
   a_err_capture :
   assert property (@(posedge clk) disable iff (!rst_n) write && (addr == PK_REG_CMD) &&
-                   pwdata[PK_CMD_CAPTURE] && (mon_commit_pend || mon_capture_pend) |-> pslverr)
+                   pwdata[PK_CMD_CAPTURE] && (dec_commit_pend_q || dec_capture_pend_q) |-> pslverr)
   else $error("capture accepted while a commit or capture is pending");
 
   a_err_rollback :
   assert property (@(posedge clk) disable iff (!rst_n) write && (addr == PK_REG_CMD) &&
-                   pwdata[PK_CMD_ROLLBACK] && !mon_snap_valid |-> pslverr)
+                   pwdata[PK_CMD_ROLLBACK] && !dec_snap_valid_q |-> pslverr)
   else $error("rollback accepted without a valid snapshot");
 
   a_err_rmax :
   assert property (@(posedge clk) disable iff (!rst_n) write && (addr == PK_REG_RMAX) &&
                    ((pwdata < {10'd0, PK_RMAX_MIN}) || (pwdata > {10'd0, PK_RMAX_MAX}) ||
-                    mon_rmax_pend || mon_commit_pend) |-> pslverr)
+                    dec_rmax_pend_q || dec_commit_pend_q) |-> pslverr)
   else $error("RMAX write accepted out of range or while pending");
 
   a_err_cursor :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   write && (addr == PK_REG_CURSOR) && !regs_restart |-> pslverr)
+                   write && (addr == PK_REG_CURSOR) && !dec_restart_q |-> pslverr)
   else $error("CURSOR write accepted outside restart");
 
   a_err_mse_shift :
@@ -259,8 +289,9 @@ module pk_regs_chk #(
 
   a_req_rollback :
   assert property (@(posedge clk) disable iff (!rst_n) regs_rollback_req |->
-                   accepted_write && (addr == PK_REG_CMD) && (pwdata == 32'd1 << PK_CMD_ROLLBACK))
-  else $error("rollback request without an accepted CMD.ROLLBACK");
+                   accepted_write && (addr == PK_REG_CMD) &&
+                   (pwdata == 32'd1 << PK_CMD_ROLLBACK) && mon_snap_valid)
+  else $error("rollback request without an accepted CMD.ROLLBACK and a snapshot");
 
   a_req_rmax :
   assert property (@(posedge clk) disable iff (!rst_n) regs_rmax_wr |->
@@ -273,8 +304,10 @@ module pk_regs_chk #(
                    (regs_agc_gain == pwdata[PK_AGC_GW-1:0]))
   else $error("gain pulse without an accepted AGC_GAIN write");
 
+  // A rollback whose snapshot was lost after the decode is dropped, as restart drops it.
   a_req_commands :
-  assert property (@(posedge clk) disable iff (!rst_n) accepted_write && (addr == PK_REG_CMD) |->
+  assert property (@(posedge clk) disable iff (!rst_n) accepted_write && (addr == PK_REG_CMD) &&
+                   !(pwdata[PK_CMD_ROLLBACK] && !mon_snap_valid) |->
                    regs_commit_req || regs_capture_req || regs_rollback_req)
   else $error("accepted CMD write without a request");
 

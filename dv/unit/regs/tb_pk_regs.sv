@@ -66,6 +66,10 @@ module tb_pk_regs;
   localparam logic [11:0] A_EC_CFG = 12'h0BC;
   localparam logic [11:0] A_TR_CFG = 12'h0C0;
   localparam logic [11:0] A_TR_STATUS = 12'h0C4;
+  localparam logic [11:0] A_TR_GEAR = 12'h0C8;
+  localparam logic [11:0] A_TR_ANCHOR = 12'h0CC;
+  localparam logic [11:0] A_EC_ERR = 12'h0D0;
+  localparam logic [11:0] A_EC_ERR_GEAR = 12'h0D4;
   localparam logic [11:0] A_MSE = 12'h100;
   localparam logic [11:0] A_SNR = 12'h104;
   localparam logic [11:0] A_GOOD_MSE = 12'h108;
@@ -147,6 +151,10 @@ module tb_pk_regs;
   wire [31:0] regs_freeze;
   wire [31:0] regs_ec_cfg;
   wire [31:0] regs_tr_cfg;
+  wire [31:0] regs_tr_gear;
+  wire [31:0] regs_tr_anchor;
+  wire [31:0] regs_ec_err;
+  wire [31:0] regs_ec_err_gear;
   wire regs_ec_rd;
   wire regs_ec_wr;
   wire [7:0] regs_ec_idx;
@@ -235,6 +243,10 @@ module tb_pk_regs;
       .regs_freeze        (regs_freeze),
       .regs_ec_cfg        (regs_ec_cfg),
       .regs_tr_cfg        (regs_tr_cfg),
+      .regs_tr_gear       (regs_tr_gear),
+      .regs_tr_anchor     (regs_tr_anchor),
+      .regs_ec_err        (regs_ec_err),
+      .regs_ec_err_gear   (regs_ec_err_gear),
       .regs_ec_rd         (regs_ec_rd),
       .regs_ec_wr         (regs_ec_wr),
       .regs_ec_idx        (regs_ec_idx),
@@ -297,7 +309,14 @@ module tb_pk_regs;
   logic [23:0] m_ec[EC_WORDS];
   logic [23:0] ec_mem[EC_WORDS];  // stand-in echo canceller
 
+  // Decode taken at the end of the setup phase
+  bit m_decoded;
+  logic [31:0] m_rdata_q;
+  logic m_err_q;
+  logic m_write_q;
+
   // Expected values of the current cycle
+  logic e_ready;
   logic e_err;
   logic [31:0] e_prdata;
   logic e_commit;
@@ -310,6 +329,7 @@ module tb_pk_regs;
   logic e_ec_wr;
 
   // Observed values of the last checked cycle
+  logic obs_pready;
   logic [31:0] obs_prdata;
   logic obs_pslverr;
   logic obs_commit;
@@ -458,6 +478,10 @@ module tb_pk_regs;
   endfunction
 
   task automatic model_reset();
+    m_decoded = 1'b0;
+    m_rdata_q = '0;
+    m_err_q = 1'b0;
+    m_write_q = 1'b0;
     for (int w = 0; w < MAP_WORDS; w++) m_val[w] = (m_kind[w] == K_RW) ? m_reset[w] : '0;
     m_event = '0;
     m_cause = '0;
@@ -591,22 +615,25 @@ module tb_pk_regs;
     return s;
   endfunction
 
-  // Combinational outputs of the current cycle
+  // Outputs of the current cycle. The response was decided at the end of the setup phase, and
+  // an access phase without a decode waits one cycle.
   task automatic model_comb();
-    bit access;
+    bit complete;
     bit wr_ok;
-    access = psel && penable && rst_n;
-    e_err = access && m_error(pwrite, paddr, pwdata, pstrb);
-    wr_ok = access && pwrite && !e_err;
-    e_prdata = (access && !pwrite && !e_err) ? m_read(paddr) : '0;
+    complete = rst_n && psel && penable && m_decoded;
+    e_ready = rst_n && !(psel && penable && !m_decoded);
+    e_err = m_err_q;
+    e_prdata = m_rdata_q;
+    wr_ok = complete && m_write_q;
     e_commit = wr_ok && ({paddr[11:2], 2'b00} == A_CMD) && (pwdata == 32'd1);
     e_capture = wr_ok && ({paddr[11:2], 2'b00} == A_CMD) && (pwdata == 32'd2);
-    e_rollback = wr_ok && ({paddr[11:2], 2'b00} == A_CMD) && (pwdata == 32'd4);
+    e_rollback = wr_ok && ({paddr[11:2], 2'b00} == A_CMD) && (pwdata == 32'd4) && mon_snap_valid;
     e_rmax_wr = wr_ok && ({paddr[11:2], 2'b00} == A_RMAX);
     e_gain_wr = wr_ok && ({paddr[11:2], 2'b00} == A_AGC_GAIN);
     e_restart_next = (wr_ok && ({paddr[11:2], 2'b00} == A_CTRL)) ? pwdata[0] :
         m_val[widx(A_CTRL)][0];
-    e_ec_rd = psel && !penable && !pwrite && rst_n && (m_kind[widx(paddr)] == K_EC);
+    e_ec_rd = rst_n && psel && (!penable || !m_decoded) && !pwrite &&
+        (m_kind[widx(paddr)] == K_EC);
     e_ec_wr = wr_ok && (m_kind[widx(paddr)] == K_EC);
   endtask
 
@@ -617,11 +644,22 @@ module tb_pk_regs;
     logic [5:0] ev_clr;
     logic [7:0] ca_clr;
     bit alarm_next;
+    bit decode;
+    bit complete;
+    logic dec_err;
+    logic [31:0] dec_rdata;
     if (!rst_n) begin
       model_reset();
       return;
     end
-    wr_ok = psel && penable && pwrite && !e_err;
+
+    // The read and the checks see the state of the decode cycle, before this edge
+    decode = psel && (!penable || !m_decoded);
+    complete = psel && penable && m_decoded;
+    dec_err = m_error(pwrite, paddr, pwdata, pstrb);
+    dec_rdata = (!pwrite && !dec_err) ? m_read(paddr) : '0;
+
+    wr_ok = complete && m_write_q;
     w = widx(paddr);
     ev_clr = (wr_ok && (w == widx(A_EVENT))) ? pwdata[5:0] : '0;
     ca_clr = (wr_ok && (w == widx(A_CAUSE))) ? pwdata[7:0] : '0;
@@ -643,6 +681,17 @@ module tb_pk_regs;
     m_event = (m_event & ~ev_clr) | event_set();
     m_cause = (m_cause & ~ca_clr) | cause_set();
     m_alarm = alarm_next;
+
+    m_decoded = decode;
+    if (decode) begin
+      m_rdata_q = dec_rdata;
+      m_err_q = dec_err;
+      m_write_q = pwrite && !dec_err;
+    end else begin
+      m_rdata_q = '0;
+      m_err_q = 1'b0;
+      m_write_q = 1'b0;
+    end
   endtask
 
   function automatic logic [BANK_W-1:0] shadow_flat();
@@ -655,6 +704,7 @@ module tb_pk_regs;
   task automatic check_cycle();
     logic [119:0] budget;
     model_comb();
+    obs_pready = pready;
     obs_prdata = prdata;
     obs_pslverr = pslverr;
     obs_commit = regs_commit_req;
@@ -665,7 +715,7 @@ module tb_pk_regs;
     obs_gain_wr = regs_agc_gain_wr;
     obs_gain = regs_agc_gain;
     for (int i = 0; i < 5; i++) budget[i*24+:24] = m_val[widx(A_BUDGET)+i][23:0];
-    cmp("pready", pready, rst_n);
+    cmp("pready", pready, e_ready);
     cmp("pslverr", pslverr, e_err);
     cmp("prdata", prdata, e_prdata);
     cmp("regs_commit_req", regs_commit_req, e_commit);
@@ -686,6 +736,10 @@ module tb_pk_regs;
     cmp("regs_freeze", regs_freeze, m_val[widx(A_FREEZE)]);
     cmp("regs_ec_cfg", regs_ec_cfg, m_val[widx(A_EC_CFG)]);
     cmp("regs_tr_cfg", regs_tr_cfg, m_val[widx(A_TR_CFG)]);
+    cmp("regs_tr_gear", regs_tr_gear, m_val[widx(A_TR_GEAR)]);
+    cmp("regs_tr_anchor", regs_tr_anchor, m_val[widx(A_TR_ANCHOR)]);
+    cmp("regs_ec_err", regs_ec_err, m_val[widx(A_EC_ERR)]);
+    cmp("regs_ec_err_gear", regs_ec_err_gear, m_val[widx(A_EC_ERR_GEAR)]);
     cmp("regs_ec_rd", regs_ec_rd, e_ec_rd);
     cmp("regs_ec_wr", regs_ec_wr, e_ec_wr);
     if (e_ec_rd || e_ec_wr) cmp("regs_ec_idx", regs_ec_idx, paddr[9:2]);
@@ -877,6 +931,8 @@ module tb_pk_regs;
     tick();
     penable = 1'b1;
     tick();
+    if (!obs_pready) tick();
+    if (!obs_pready) fail($sformatf("access to %03h waited more than one cycle", a));
     rdata = obs_prdata;
     err   = obs_pslverr;
     if (err) seen_errors++;
@@ -1111,6 +1167,22 @@ module tb_pk_regs;
     wr(A_CMD, 32'd4, 1'b1);
     if (obs_rollback) fail("rollback requested without a snapshot");
     rd(A_CMD, 32'd0);
+    // A snapshot lost between the decode and the access phase drops the rollback quietly
+    idle(1);
+    mon_snap_valid = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = A_CMD;
+    pwdata = 32'd4;
+    pstrb = 4'hF;
+    tick();
+    penable = 1'b1;
+    mon_snap_valid = 1'b0;
+    tick();
+    if (obs_pslverr) fail("rollback refused on a snapshot lost after its decode");
+    if (obs_rollback) fail("rollback requested after the snapshot was lost");
+    idle(1);
     end_test();
   endtask
 
@@ -1203,6 +1275,7 @@ module tb_pk_regs;
   endtask
 
   // Consecutive access phases break the APB setup rule, so the checker is paused around them.
+  // The second one finds no decode, waits one cycle and is decoded against the new request.
   task automatic consecutive(input logic [11:0] a1, input logic [31:0] d1, input bit w2,
                              input logic [11:0] a2, input logic [31:0] d2);
     $assertoff(0, tb_pk_regs.u_dut.u_pk_regs_chk);
@@ -1221,6 +1294,9 @@ module tb_pk_regs;
     pwdata = d2;
     pstrb  = w2 ? 4'hF : 4'h0;
     tick();
+    if (obs_pready) fail($sformatf("access to %03h without a setup phase did not wait", a2));
+    tick();
+    if (!obs_pready) fail($sformatf("access to %03h waited more than one cycle", a2));
     if (!obs_pslverr) fail($sformatf("access to %03h right after a request accepted", a2));
     idle(2);
     wait_mon_idle();
@@ -1676,6 +1752,8 @@ module tb_pk_regs;
         12'h0B8,
         12'h0BC,
         12'h0C0,
+        A_TR_GEAR,
+        A_EC_ERR_GEAR,
         A_STATUS,
         A_BUILD,
         A_MSE,
@@ -1788,6 +1866,217 @@ module tb_pk_regs;
     end_test();
   endtask
 
+  // RESET AND RESTART AROUND THE SETUP PHASE
+  // Setup phase in reset, access phase in the first cycle after it. The block must wait one
+  // cycle, decode then and answer as a normal access would.
+  task automatic setup_in_reset(input bit wr, input logic [11:0] a, input logic [31:0] d,
+                                input int reset_setup_cycles, input logic [31:0] exp,
+                                input bit exp_err);
+    rst_n = 1'b0;
+    model_reset();
+    psel = 1'b0;
+    penable = 1'b0;
+    repeat (2) tick();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = wr;
+    paddr = a;
+    pwdata = d;
+    pstrb = wr ? 4'hF : 4'h0;
+    tick();
+    // An access phase held in reset waits there, as pready is low
+    penable = 1'b1;
+    repeat (reset_setup_cycles) begin
+      tick();
+      if (obs_pready !== 1'b0) fail("pready high in reset");
+    end
+    rst_n = 1'b1;
+    tick();
+    if (obs_pready !== 1'b0) fail($sformatf("no wait state for %03h set up in reset", a));
+    tick();
+    if (obs_pready !== 1'b1) fail($sformatf("access to %03h waited more than one cycle", a));
+    if (obs_pslverr !== exp_err)
+      fail($sformatf("access to %03h set up in reset: pslverr %0d, intended %0d", a, obs_pslverr,
+                     exp_err));
+    if (!wr && !exp_err && (obs_prdata !== exp))
+      fail($sformatf("read of %03h set up in reset returned %08h, intended %08h", a, obs_prdata,
+                     exp));
+    psel = 1'b0;
+    penable = 1'b0;
+    tick();
+  endtask
+
+  task automatic test_setup_in_reset();
+    begin_test("setup phase in the last reset cycle");
+    mon_auto = 1'b0;
+    mon_clear();
+    mon_snap_valid = 1'b0;
+    for (int held = 0; held < 3; held++) begin
+      setup_in_reset(1'b0, A_BUILD, 32'd0, held, build_word(), 1'b0);
+      setup_in_reset(1'b0, A_CTRL, 32'd0, held, 32'h0000_0091, 1'b0);
+      setup_in_reset(1'b0, A_STATUS, 32'd0, held, status_word(), 1'b0);
+      setup_in_reset(1'b0, 12'h0F0, 32'd0, held, 32'd0, 1'b1);
+      setup_in_reset(1'b1, 12'h0F0, 32'h1234_5678, held, 32'd0, 1'b1);
+      setup_in_reset(1'b1, A_BUILD, 32'h1234_5678, held, 32'd0, 1'b1);
+      setup_in_reset(1'b1, A_CMD, 32'd4, held, 32'd0, 1'b1);
+      setup_in_reset(1'b1, A_THR_SNAP, 32'h0000_4321, held, 32'd0, 1'b0);
+      rd(A_THR_SNAP, 32'h0000_4321);
+      setup_in_reset(1'b1, A_CURSOR, 32'd9, held, 32'd0, 1'b0);
+      rd(A_CURSOR, 32'd9);
+      setup_in_reset(1'b0, A_EC + 12'h010, 32'd0, held, 32'd0, EC_ENABLE == 0);
+      setup_in_reset(1'b1, A_EC + 12'h010, 32'h0000_0321, held, 32'd0, EC_ENABLE == 0);
+      if (EC_ENABLE != 0) rd(A_EC + 12'h010, 32'h0000_0321);
+    end
+    wr(A_CURSOR, 32'd0, 1'b0);
+    end_test();
+  endtask
+
+  // CTRL.RESTART ends only at the access phase of a write, so the earliest setup phase after
+  // restart is the next cycle. Restart must not disturb the decode on either side.
+  task automatic test_restart_edges();
+    begin_test("setup phases around restart");
+    wr(A_CTRL, 32'h0000_0090, 1'b0);
+    wr(A_CTRL, 32'h0000_0091, 1'b0);
+    rd(A_STATUS, status_word());
+    rd(12'h0F0, 32'd0, 1'b1);
+    wr(A_CURSOR, 32'd5, 1'b0);
+    wr(A_CTRL, 32'h0000_0090, 1'b0);
+    wr(A_CURSOR, 32'd6, 1'b1);
+    wr(A_CTRL, 32'h0000_0091, 1'b0);
+    rd(A_CURSOR, 32'd5);
+    wr(A_CTRL, 32'h0000_0090, 1'b0);
+    rd(A_STATUS, status_word());
+    wr(A_CTRL, 32'h0000_0091, 1'b0);
+    wr(A_CTRL, 32'h0000_0090, 1'b0);
+    rd(12'h0F0, 32'd0, 1'b1);
+    wr(A_CTRL, 32'h0000_0091, 1'b0);
+    wr(A_CTRL, 32'h0000_0090, 1'b0);
+    rd(A_BUILD, build_word());
+    wr(A_CTRL, 32'h0000_0091, 1'b0);
+    wr(A_CURSOR, 32'd0, 1'b0);
+    end_test();
+  endtask
+
+  // READ AND EVENT AT EVERY OFFSET
+  // An event lands at offset o from the decode cycle d of a read. The read value goes straight
+  // back as the clear (setup d + 2, access d + 3), and a second read is set up in d + 5.
+  localparam int SRC_EVENT = 0;
+  localparam int SRC_CAUSE = 1;
+  localparam int SRC_COUNT = 2;
+  localparam int SRC_STATUS = 3;
+
+  task automatic source_on(input int src);
+    case (src)
+      SRC_EVENT: mon_commit_refused = 1'b1;
+      SRC_CAUSE: evt[E_ADC_WDOG] = 1'b1;
+      SRC_COUNT: evt[E_SAT_DFE] = 1'b1;
+      default: mon_commit_pend = 1'b1;
+    endcase
+  endtask
+
+  task automatic source_off(input int src);
+    mon_commit_refused = 1'b0;
+    evt = '0;
+    if (src != SRC_STATUS) mon_commit_pend = 1'b0;
+  endtask
+
+  task automatic test_read_event_offsets();
+    logic [11:0] a;
+    logic [31:0] flag;
+    logic [31:0] first;
+    logic [31:0] second;
+    bit first_has;
+    bit second_has;
+    begin_test("read, clear and event at every offset");
+    mon_auto = 1'b0;
+    mon_clear();
+    evt = '0;
+    for (int src = SRC_EVENT; src <= SRC_STATUS; src++) begin
+      case (src)
+        SRC_EVENT: begin
+          a = A_EVENT;
+          flag = 32'h2;
+        end
+        SRC_CAUSE: begin
+          a = A_CAUSE;
+          flag = 32'h4;
+        end
+        SRC_COUNT: begin
+          a = A_CNT + 12'(4 * 6);
+          flag = 32'h1;
+        end
+        default: begin
+          a = A_STATUS;
+          flag = 32'h20;
+        end
+      endcase
+      for (int o = -3; o <= 6; o++) begin
+        mon_clear();
+        evt = '0;
+        wr(A_EVENT, 32'hFF, 1'b0);
+        wr(A_CAUSE, 32'hFF, 1'b0);
+        wr(A_CNT + 12'(4 * 6), 32'd0, 1'b0);
+        idle(1);
+        for (int c = -3; c <= 6; c++) begin
+          psel = 1'b0;
+          penable = 1'b0;
+          case (c)
+            0, 5: begin
+              psel = 1'b1;
+              pwrite = 1'b0;
+              paddr = a;
+              pstrb = 4'h0;
+            end
+            1, 6: begin
+              psel = 1'b1;
+              penable = 1'b1;
+            end
+            2: begin
+              psel = 1'b1;
+              pwrite = 1'b1;
+              paddr = (src == SRC_STATUS) ? A_EVENT : a;
+              pwdata = first;
+              pstrb = 4'hF;
+            end
+            3: begin
+              psel = 1'b1;
+              penable = 1'b1;
+            end
+            default: ;
+          endcase
+          if (c == o) source_on(src);
+          else source_off(src);
+          tick();
+          if (!obs_pready) fail("wait state outside reset");
+          if (c == 1) first = obs_prdata;
+          if ((c == 3) && obs_pslverr) fail("clear refused");
+          if (c == 6) second = obs_prdata;
+        end
+        source_off(src);
+        mon_commit_pend = 1'b0;
+        // Expected from the read timing alone: a pulse at offset o changes the register at the
+        // edge that ends cycle d + o, a level set in cycle d + o shows from that cycle.
+        first_has = (src == SRC_STATUS) ? (o <= 0) : (o <= -1);
+        case (src)
+          SRC_COUNT: second_has = (o >= 3) && (o <= 4);
+          SRC_STATUS: second_has = (o <= 5);
+          default: second_has = (o >= 0) && (o <= 4);
+        endcase
+        if (((first & flag) != 0) !== first_has)
+          fail($sformatf("%03h read with event at offset %0d returned %08h", a, o, first));
+        if (((second & flag) != 0) !== second_has)
+          fail($sformatf("%03h second read with event at offset %0d returned %08h", a, o,
+                         second));
+        idle(1);
+      end
+    end
+    mon_clear();
+    wr(A_EVENT, 32'hFF, 1'b0);
+    wr(A_CAUSE, 32'hFF, 1'b0);
+    idle(2);
+    end_test();
+  endtask
+
   // SEQUENCE
   initial begin
     int unsigned seed;
@@ -1853,6 +2142,9 @@ module tb_pk_regs;
     test_agc_gain();
     test_random();
     test_async_reset();
+    test_setup_in_reset();
+    test_restart_edges();
+    test_read_event_offsets();
 
     $display("%0d passed, %0d failed", n_pass, n_fail);
     $fflush();
