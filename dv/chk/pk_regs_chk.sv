@@ -140,7 +140,7 @@ module pk_regs_chk #(
 
   always_ff @(posedge clk) begin
     // An access phase held by pready low, as in reset, counts as the setup of its completion.
-    setup_q <= decode;
+    setup_q   <= decode;
     // Only a setup edge outside reset decodes, so a setup phase in reset leaves this clear.
     decoded_q <= rst_n && decode;
     if (decode) begin

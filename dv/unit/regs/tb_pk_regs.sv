@@ -480,7 +480,7 @@ module tb_pk_regs;
   task automatic model_reset();
     m_decoded = 1'b0;
     m_rdata_q = '0;
-    m_err_q = 1'b0;
+    m_err_q   = 1'b0;
     m_write_q = 1'b0;
     for (int w = 0; w < MAP_WORDS; w++) m_val[w] = (m_kind[w] == K_RW) ? m_reset[w] : '0;
     m_event = '0;
@@ -632,8 +632,7 @@ module tb_pk_regs;
     e_gain_wr = wr_ok && ({paddr[11:2], 2'b00} == A_AGC_GAIN);
     e_restart_next = (wr_ok && ({paddr[11:2], 2'b00} == A_CTRL)) ? pwdata[0] :
         m_val[widx(A_CTRL)][0];
-    e_ec_rd = rst_n && psel && (!penable || !m_decoded) && !pwrite &&
-        (m_kind[widx(paddr)] == K_EC);
+    e_ec_rd = rst_n && psel && (!penable || !m_decoded) && !pwrite && (m_kind[widx(paddr)] == K_EC);
     e_ec_wr = wr_ok && (m_kind[widx(paddr)] == K_EC);
   endtask
 
@@ -678,18 +677,18 @@ module tb_pk_regs;
         m_shadow[i] = word_kept(i) ? mon_bank_a[i*WORD_W+:WORD_W] : '0;
       end
     end
-    m_event = (m_event & ~ev_clr) | event_set();
-    m_cause = (m_cause & ~ca_clr) | cause_set();
-    m_alarm = alarm_next;
+    m_event   = (m_event & ~ev_clr) | event_set();
+    m_cause   = (m_cause & ~ca_clr) | cause_set();
+    m_alarm   = alarm_next;
 
     m_decoded = decode;
     if (decode) begin
       m_rdata_q = dec_rdata;
-      m_err_q = dec_err;
+      m_err_q   = dec_err;
       m_write_q = pwrite && !dec_err;
     end else begin
       m_rdata_q = '0;
-      m_err_q = 1'b0;
+      m_err_q   = 1'b0;
       m_write_q = 1'b0;
     end
   endtask
@@ -1896,11 +1895,11 @@ module tb_pk_regs;
     tick();
     if (obs_pready !== 1'b1) fail($sformatf("access to %03h waited more than one cycle", a));
     if (obs_pslverr !== exp_err)
-      fail($sformatf("access to %03h set up in reset: pslverr %0d, intended %0d", a, obs_pslverr,
-                     exp_err));
+      fail($sformatf(
+           "access to %03h set up in reset: pslverr %0d, intended %0d", a, obs_pslverr, exp_err));
     if (!wr && !exp_err && (obs_prdata !== exp))
-      fail($sformatf("read of %03h set up in reset returned %08h, intended %08h", a, obs_prdata,
-                     exp));
+      fail($sformatf("read of %03h set up in reset returned %08h, intended %08h", a, obs_prdata, exp
+           ));
     psel = 1'b0;
     penable = 1'b0;
     tick();
@@ -1970,7 +1969,7 @@ module tb_pk_regs;
       SRC_EVENT: mon_commit_refused = 1'b1;
       SRC_CAUSE: evt[E_ADC_WDOG] = 1'b1;
       SRC_COUNT: evt[E_SAT_DFE] = 1'b1;
-      default: mon_commit_pend = 1'b1;
+      default:   mon_commit_pend = 1'b1;
     endcase
   endtask
 
@@ -2022,21 +2021,21 @@ module tb_pk_regs;
           penable = 1'b0;
           case (c)
             0, 5: begin
-              psel = 1'b1;
+              psel   = 1'b1;
               pwrite = 1'b0;
-              paddr = a;
-              pstrb = 4'h0;
+              paddr  = a;
+              pstrb  = 4'h0;
             end
             1, 6: begin
               psel = 1'b1;
               penable = 1'b1;
             end
             2: begin
-              psel = 1'b1;
+              psel   = 1'b1;
               pwrite = 1'b1;
-              paddr = (src == SRC_STATUS) ? A_EVENT : a;
+              paddr  = (src == SRC_STATUS) ? A_EVENT : a;
               pwdata = first;
-              pstrb = 4'hF;
+              pstrb  = 4'hF;
             end
             3: begin
               psel = 1'b1;
@@ -2065,8 +2064,7 @@ module tb_pk_regs;
         if (((first & flag) != 0) !== first_has)
           fail($sformatf("%03h read with event at offset %0d returned %08h", a, o, first));
         if (((second & flag) != 0) !== second_has)
-          fail($sformatf("%03h second read with event at offset %0d returned %08h", a, o,
-                         second));
+          fail($sformatf("%03h second read with event at offset %0d returned %08h", a, o, second));
         idle(1);
       end
     end
