@@ -212,9 +212,11 @@ module pk_tb_top;
   endfunction
 
   // RESET AS THE BLOCK SEES IT
-  // The synchronizer releases the block on the second rising edge after rst_n rises, and the
-  // test-mode bypass on the first. Sampling rst_n at the edges and at the falling edge also
-  // catches a pulse that starts or ends between them.
+  // A cycle counts as a reset cycle when the edge that ends it finds the block in reset. The
+  // synchronizer releases the block after the second rising edge after rst_n rises, so that
+  // edge ends the last reset cycle. With the test-mode bypass the first edge after the rise is
+  // already out of reset, and rst_n at the falling edge stands for the edge that follows, so
+  // the tests move rst_n in the first half of a cycle in test mode.
   always @(posedge clk) rst_edge <= {rst_edge[0], rst_n};
 
   always @(negedge clk) begin
@@ -226,9 +228,8 @@ module pk_tb_top;
     longint t_cursor;
     longint t;
     len_read_t r;
-    if (tb_test_mode) in_reset = !(rst_n && rst_edge[0]);
+    if (tb_test_mode) in_reset = !rst_n;
     else in_reset = !(rst_n && rst_edge[0] && rst_edge[1]);
-    access = psel && penable && pready;
     in = '0;
     in.in_reset = in_reset;
     in.adc_strobe = adc_strobe;
@@ -263,6 +264,7 @@ module pk_tb_top;
     mo_alarm = o.alarm;
     #0;
 `endif
+    access = psel && penable && pready;
 
     if (in_reset) begin
       if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== 32'd0)

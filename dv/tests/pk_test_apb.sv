@@ -432,6 +432,7 @@ task automatic test_apb_read_events();
   longint b;
   longint e;
   int unsigned c0;
+  src_init(27, 0.002);
   reset_dut();
   wr(R_CTRL, CTRL_HOLD);
   random_bank();
@@ -487,8 +488,7 @@ task automatic test_apb_read_events();
 
   // the same at a boundary with the datapath running: a refused commit resolves at boundary b,
   // pending shows through b + 1 and COMMIT_REFUSED from b + 2
-  src_init(27, 0.002);
-  wr(R_CTRL, CTRL_RUN);
+  release_restart(CTRL_RUN);
   wait_cycles(200);
   for (int off = -3; off <= 4; off++) begin
     b = model.next_bound(cyc + 60);

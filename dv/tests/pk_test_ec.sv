@@ -112,6 +112,13 @@ task automatic ec_read_all();
   for (int i = 0; i < 192; i++) qrd(12'(R_EC_COEF + 4 * i), d);
 endtask
 
+// A window write in restart lands at the end of the cycle after its access phase, so a write
+// right behind it would be decoded while it is still pending and be refused. One idle cycle
+// keeps them apart.
+task automatic ec_wr(input int index, input bit [31:0] value);
+  u_apb.write(12'(R_EC_COEF + 4 * index), value, 1);
+endtask
+
 // Warm start of the canceller, written in restart. Software that restarts a link keeps or
 // restores its echo estimate, like the equalizer banks of the fixed-coefficient case, so the
 // tests that are not about convergence from zero start from the channel's echo path, rounded to
@@ -125,7 +132,7 @@ task automatic ec_warm_start(input longint first_strobe = -1);
   for (int p = 0; p < 2; p++)
     for (int j = 0; j < 96; j++) begin
       real h = ec_echo_truth(adc_t, tx_seen_at, p, j, -1) * EcCoefUnit;
-      wr(12'(R_EC_COEF + 4 * (96 * p + j)), 32'(sat(longint'($floor(h + 0.5)), 24)));
+      ec_wr(96 * p + j, 32'(sat(longint'($floor(h + 0.5)), 24)));
     end
   ec_setup_track();
 endtask
@@ -283,14 +290,14 @@ task automatic test_ec_window();
     int saved[12];
     int saved_18 = model.ec_h[0][18];
     for (int n = 0; n < 12; n++) saved[n] = model.ec_h[(n*17)/96][(n*17)%96];
-    for (int n = 0; n < 12; n++) wr(12'(R_EC_COEF + 4 * n * 17), $urandom);
+    for (int n = 0; n < 12; n++) ec_wr(n * 17, $urandom);
     for (int n = 0; n < 12; n++) rd(12'(R_EC_COEF + 4 * n * 17), d);
     wr(12'(R_EC_COEF + 4 * 18), 32'h0080_0000);
     rd(12'(R_EC_COEF + 4 * 18), d);
     wr(12'(R_EC_COEF + 4 * 18), 32'h007F_FFFF);
     rd(12'(R_EC_COEF + 4 * 18), d);
-    for (int n = 0; n < 12; n++) wr(12'(R_EC_COEF + 4 * n * 17), 32'(saved[n]));
-    wr(12'(R_EC_COEF + 4 * 18), 32'(saved_18));
+    for (int n = 0; n < 12; n++) ec_wr(n * 17, 32'(saved[n]));
+    ec_wr(18, 32'(saved_18));
   end
   ec_setup_track();
   u_src.set_train_len(ec_train_len());

@@ -174,7 +174,8 @@ endtask
 
 // Releases rst_n at the rising edge that starts cycle rise_at, in the given mode, with an access
 // whose setup phase is pos cycles after the last reset cycle. The synchronizer makes the cycle
-// after rise_at the last reset cycle, the bypass rise_at itself.
+// after rise_at the last reset cycle. With the bypass the edge that ends rise_at is already out
+// of reset, so the last reset cycle is the one before it.
 task automatic reset_with_access(input bit scan, input int kind, input int pos);
   longint rise_at;
   longint last;
@@ -186,7 +187,7 @@ task automatic reset_with_access(input bit scan, input int kind, input int pos);
   tb_test_mode = scan;
   @(negedge clk);
   rise_at = cyc + 3;
-  last = scan ? rise_at : rise_at + 1;
+  last = scan ? rise_at - 1 : rise_at + 1;
   setup_at = last + pos;
   // one wait state after reset for a setup phase taken in it
   complete_at = (pos <= 0) ? last + 2 : setup_at + 1;
@@ -217,6 +218,7 @@ task automatic test_reset_apb_edges();
   bit [31:0] d;
   bit e;
   longint r;
+  src_init(4, 0.002);
   reset_dut();
 
   // rst_n with the synchronizer: the setup phase before, in and after the last reset cycle
@@ -275,56 +277,54 @@ task automatic test_reset_apb_edges();
 endtask
 
 // SCAN RESET BYPASS
-// rst_n falls a little after a falling edge, in the access phase of a read, and the outputs
-// must be low before the next rising edge. It rises a little after a later falling edge: with
-// test_mode the next rising edge is the first out of reset, without it the second.
+// rst_n falls a little after the rising edge that starts the access phase of a read, and the
+// outputs must be low within that cycle. The read waits through the reset, gets one wait state
+// and completes. rst_n stays low over low_edges rising edges and rises a little after the last.
+// Without test_mode the second rising edge after the rise ends the last reset cycle, with it
+// the edge before the rise does.
 task automatic async_reset_pulse(input bit scan, input int low_edges);
   bit e;
   bit [31:0] d;
   longint fall_cyc;
   longint last;
-  longint setup_at;
 
-  // alarm high from a strobe off the grid, and a read in flight
-  wr(R_CTRL, CTRL_RUN);
+  // alarm high from a strobe off the grid
+  release_restart(CTRL_RUN);
   wait_cycles(40);
   adc_extra_value = 12'($urandom);
   adc_extra_at = model.grid0 + 16 * ((cyc - model.grid0) / 16 + 2) + 5;
   wait_until(adc_extra_at + 12);
   if (alarm !== 1'b1) fail("alarm did not rise for a strobe off the grid");
+
+  // assertion in the access phase of a read of BUILD, which the model alone cannot show
+  // within the cycle
   fork
     u_apb.xfer(0, R_BUILD, 0, 4'h0, 0, e, d);
   join_none
-  wait_cycles(2);
-  if (!(psel && penable && pready && prdata == build_word()))
-    fail("BUILD read not in its access phase before the reset");
-
-  // assertion
+  repeat (2) @(posedge clk);
   #0.3;
   rst_n = 0;
   fall_cyc = cyc;
-  #0.4;
+  #0.3;
+`ifndef PK_MODEL_ONLY
   if (pready !== 1'b0 || prdata !== 32'd0 || pslverr !== 1'b0 || alarm !== 1'b0 ||
       lock !== 1'b0 || dec_strobe !== 1'b0)
     fail($sformatf("%s: outputs not low within the cycle rst_n fell: pready %b prdata %h alarm %b",
                    scan ? "test mode" : "function", pready, prdata, alarm));
-  wait fork;
-  if (e || d != build_word()) fail("BUILD read before the reset was answered wrongly");
+`endif
   tb_test_mode = scan;
 
-  // release, with a read of BUILD set up in the last reset cycle
-  last = scan ? fall_cyc + low_edges : fall_cyc + low_edges + 1;
-  setup_at = last;
-  fork
-    begin
-      wait_until(fall_cyc + low_edges);
-      #0.3;
-      rst_n = 1;
-    end
-    edge_access(0, setup_at, last + 2,
-                $sformatf("%s reset of %0d edges, setup phase in the last reset cycle",
-                          scan ? "test-mode" : "rst_n", low_edges));
-  join
+  // release
+  last = scan ? fall_cyc + low_edges - 1 : fall_cyc + low_edges + 1;
+  wait_until(fall_cyc + low_edges - 1);
+  @(posedge clk);
+  #0.3;
+  rst_n = 1;
+  wait fork;
+  if (u_apb.last_access_cycle != last + 2 || e || d != build_word())
+    fail($sformatf("%s reset of %0d edges: BUILD read cut by it completed in %0d with 0x%08h pslverr %b, expected %0d and 0x%08h",
+                   scan ? "test-mode" : "rst_n", low_edges, u_apb.last_access_cycle, d, e,
+                   last + 2, build_word()));
   rd(R_AGC_LEN, d);
   if (d != 32'h400) fail($sformatf("AGC_LEN 0x%08h after the reset, expected its reset value", d));
   rd(R_STATUS, d);
@@ -333,11 +333,12 @@ endtask
 
 task automatic test_reset_test_mode();
   bit [31:0] d;
+  src_init(4, 0.002);
   reset_dut();
   wr(R_AGC_LEN, 77);
 
-  // function mode first, then the bypass with a pulse that spans one rising edge and with a
-  // longer one, then function mode again
+  // function mode first, then the bypass with a pulse over one rising edge and a longer one,
+  // then function mode again
   async_reset_pulse(0, 1);
   async_reset_pulse(1, 1);
   wr(R_AGC_LEN, 78);
@@ -348,7 +349,7 @@ task automatic test_reset_test_mode();
     for (int pos = -1; pos <= 1; pos++) reset_with_access(1, kind, pos);
 
   // a short run in test mode, then back to function mode
-  wr(R_CTRL, CTRL_RUN);
+  release_restart(CTRL_RUN);
   wait_cycles(300);
   read_monitors();
   reset_with_access(0, 0, 0);
