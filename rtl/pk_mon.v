@@ -1,6 +1,8 @@
 // Coefficient bank manager and stability monitor.
 module pk_mon #(
-    parameter integer BIQUAD_ENABLE = 1
+    parameter integer BIQUAD_ENABLE = 1,
+    parameter integer WORD_W = 24,  // bank word and pole width, reduced only in the proofs
+    parameter integer POLE_F = 22  // pole fraction bits, also the rmax width
 ) (
     clk,
     rst_n,
@@ -60,18 +62,22 @@ module pk_mon #(
   `include "pk_regmap.vh"
 
   localparam integer WR_LANES = PK_ADAPT_LANES;
+  localparam integer BANK_W = PK_BANK_WORDS * WORD_W;
+  localparam integer RMAX_W = POLE_F;
+  localparam integer INV_W = WORD_W;
+  localparam [RMAX_W-1:0] RMAX_TOP = PK_RMAX_MAX[PK_RMAX_W-1:PK_RMAX_W-RMAX_W];  // reset rmax
 
   // PORTS
   input wire clk;
   input wire rst_n;
   input wire dp_restart;
   input wire tr_sym_pre;
-  input wire [PK_BANK_W-1:0] regs_shadow;
+  input wire [BANK_W-1:0] regs_shadow;
   input wire regs_commit_req;
   input wire regs_capture_req;
   input wire regs_rollback_req;
   input wire regs_rmax_wr;
-  input wire [PK_RMAX_W-1:0] regs_rmax;
+  input wire [RMAX_W-1:0] regs_rmax;
   input wire [PK_FFE_TAPS-1:0] regs_ffe_mask;
   input wire [PK_DFE_TAPS-1:0] regs_dfe_mask;
   input wire [PK_REG_W-1:0] regs_tail_cfg;
@@ -88,13 +94,13 @@ module pk_mon #(
   input wire dfe_tail_rb_req;
   input wire [WR_LANES-1:0] adapt_wr_en;
   input wire [WR_LANES*PK_BANK_AW-1:0] adapt_wr_idx;
-  input wire [WR_LANES*PK_WORD_W-1:0] adapt_wr_data;
+  input wire [WR_LANES*WORD_W-1:0] adapt_wr_data;
   input wire adapt_prop;
-  output wire [PK_BANK_W-1:0] mon_bank_a;
+  output wire [BANK_W-1:0] mon_bank_a;
   output reg [PK_FFE_TAPS-1:0] mon_ffe_mask;
   output reg [PK_DFE_TAPS-1:0] mon_dfe_mask;
   output reg [PK_REG_W-1:0] mon_tail_cfg;
-  output reg [PK_RMAX_W-1:0] mon_rmax;
+  output reg [RMAX_W-1:0] mon_rmax;
   output wire mon_commit_pend;
   output wire mon_capture_pend;
   output wire mon_rollback_pend;
@@ -107,7 +113,7 @@ module pk_mon #(
   output reg mon_snap_valid;
   output reg [PK_MSE_W-1:0] mon_good_mse;
   output wire mon_capture_take;
-  output wire [PK_BANK_W-1:0] mon_capture_bank;
+  output wire [BANK_W-1:0] mon_capture_bank;
   output wire mon_bnd;
   output wire mon_rb_land;
   output wire mon_prop_take;
@@ -115,12 +121,12 @@ module pk_mon #(
   output reg evt_project;
   output reg evt_reject;
 
-  localparam integer RSQ_W = 2 * PK_RMAX_W;
-  localparam integer RMAX_HALF_W = PK_RMAX_W / 2;
+  localparam integer RSQ_W = 2 * RMAX_W;
+  localparam integer RMAX_HALF_W = RMAX_W / 2;
   localparam integer SNAP_W = 18;  // decision count up to 4 * 2^15
   localparam integer AGE_W = 4;
-  localparam integer POLES_W = PK_POLES * PK_WORD_W;
-  localparam integer POLE_LSB = PK_BK_P1 * PK_WORD_W;
+  localparam integer POLES_W = PK_POLES * WORD_W;
+  localparam integer POLE_LSB = PK_BK_P1 * WORD_W;
   localparam integer BK_GB = PK_BK_GAIN + 2;
 
   // Window counter, 0 outside a window
@@ -149,19 +155,19 @@ module pk_mon #(
   localparam [COMMIT_AGE_W-1:0] COMMIT_READY = 8;  // cycles from the request to the test result
   localparam [COMMIT_AGE_W-1:0] COMMIT_FIRST = 1;
   localparam [PK_MSE_W-1:0] GOOD_MSE_RESET = (1 << 22) - 1;
-  localparam [RSQ_W-1:0] RSQ_RESET = {{PK_RMAX_W{1'b0}}, PK_RMAX_MAX} *
-      {{PK_RMAX_W{1'b0}}, PK_RMAX_MAX};
-  localparam [PK_RMAX_W-1:0] K2M1_RESET = RSQ_RESET[RSQ_W-1:PK_POLE_F] -
-      {{(PK_RMAX_W - 1) {1'b0}}, (RSQ_RESET[PK_POLE_F-1:0] == {PK_POLE_F{1'b0}})};
+  localparam [RSQ_W-1:0] RSQ_RESET = {{RMAX_W{1'b0}}, RMAX_TOP} *
+      {{RMAX_W{1'b0}}, RMAX_TOP};
+  localparam [RMAX_W-1:0] K2M1_RESET = RSQ_RESET[RSQ_W-1:POLE_F] -
+      {{(RMAX_W - 1) {1'b0}}, (RSQ_RESET[POLE_F-1:0] == {POLE_F{1'b0}})};
   localparam [RSQ_W:0] INV_FULL = {1'b1, {RSQ_W{1'b0}}} /
-      {{(RSQ_W + 1 - PK_RMAX_W) {1'b0}}, PK_RMAX_MAX};
-  localparam [PK_INV_W-1:0] INV_RESET = INV_FULL[PK_INV_W-1:0];  // 2^44 / rmax at reset
+      {{(RSQ_W + 1 - RMAX_W) {1'b0}}, RMAX_TOP};
+  localparam [INV_W-1:0] INV_RESET = INV_FULL[INV_W-1:0];  // INV of the reset rmax
 
   // Biquad words read as zero in every bank of a build without the biquad
-  localparam [PK_BANK_W-1:0] WORD_ONES = {{(PK_BANK_W - PK_WORD_W) {1'b0}}, {PK_WORD_W{1'b1}}};
-  localparam [PK_BANK_W-1:0] BIQUAD_WORDS = (WORD_ONES << (BK_GB * PK_WORD_W)) |
-      (WORD_ONES << (PK_BK_A1 * PK_WORD_W)) | (WORD_ONES << (PK_BK_A2 * PK_WORD_W));
-  localparam [PK_BANK_W-1:0] BANK_KEEP = (BIQUAD_ENABLE != 0) ? {PK_BANK_W{1'b1}} : ~BIQUAD_WORDS;
+  localparam [BANK_W-1:0] WORD_ONES = {{(BANK_W - WORD_W) {1'b0}}, {WORD_W{1'b1}}};
+  localparam [BANK_W-1:0] BIQUAD_WORDS = (WORD_ONES << (BK_GB * WORD_W)) |
+      (WORD_ONES << (PK_BK_A1 * WORD_W)) | (WORD_ONES << (PK_BK_A2 * WORD_W));
+  localparam [BANK_W-1:0] BANK_KEEP = (BIQUAD_ENABLE != 0) ? {BANK_W{1'b1}} : ~BIQUAD_WORDS;
 
   // BOUNDARY
   reg [WIN_W-1:0] mon_win_cnt;  // window cycle after the pre strobe
@@ -175,7 +181,7 @@ module pk_mon #(
   reg mon_commit_act;
   reg [COMMIT_AGE_W-1:0] mon_commit_age;
   reg mon_capture_act;
-  wire [PK_BANK_W-1:0] mon_shadow;
+  wire [BANK_W-1:0] mon_shadow;
   wire mon_commit_ok;
   wire mon_commit_due;
   wire mon_commit_take;
@@ -208,14 +214,14 @@ module pk_mon #(
 
   // RMAX CHANGE
   reg mon_rmax_act;
-  reg [PK_RMAX_W-1:0] mon_rmax_new;
+  reg [RMAX_W-1:0] mon_rmax_new;
   reg [RSQ_W-1:0] mon_rsq_q;  // rmax^2 in force
-  reg [PK_RMAX_W-1:0] mon_k2m1_q;  // ceil(rmax^2 / 2^22) - 1 in force
-  reg [PK_INV_W-1:0] mon_inv_q;  // INV in force
-  reg [PK_RMAX_W+RMAX_HALF_W-1:0] mon_rsq_hi_s1;
-  reg [PK_RMAX_W+RMAX_HALF_W-1:0] mon_rsq_lo_s1;
+  reg [RMAX_W-1:0] mon_k2m1_q;  // ceil(rmax^2 / 2^22) - 1 in force
+  reg [INV_W-1:0] mon_inv_q;  // INV in force
+  reg [RMAX_W+RMAX_HALF_W-1:0] mon_rsq_hi_s1;
+  reg [RMAX_W+RMAX_HALF_W-1:0] mon_rsq_lo_s1;
   reg [RSQ_W-1:0] mon_rsq_new_s2;
-  reg [PK_RMAX_W-1:0] mon_k2m1_s3;
+  reg [RMAX_W-1:0] mon_k2m1_s3;
   reg [LANE_W-1:0] mon_lane_sel;
   reg [RETEST_LAT*LANE_W-1:0] mon_lane_hist;  // slot i holds the select of i + 1 cycles ago
   reg [AGE_W-1:0] mon_lane_age;
@@ -223,7 +229,7 @@ module pk_mon #(
   reg [LANE_BANKS*POLES_W-1:0] mon_res_poles;
   reg [LANE_BANKS-1:0] mon_res_pass;
   wire mon_inv_valid;
-  wire [PK_INV_W-1:0] mon_inv;
+  wire [INV_W-1:0] mon_inv;
   wire [POLES_W-1:0] mon_proj_poles;
   wire mon_retest_pass;
   wire [LANE_W-1:0] mon_proj_bank;
@@ -277,14 +283,17 @@ module pk_mon #(
 
   // Software cannot write S while the commit is pending, so the free-running
   // test settles on the requested set and holds it until the commit resolves.
-  pk_mon_region u_commit_test (
+  pk_mon_region #(
+      .POLE_W(WORD_W),
+      .POLE_F(POLE_F)
+  ) u_commit_test (
       .clk     (clk),
       .in_rmax (mon_rmax),
       .in_rsq  (mon_rsq_q),
-      .in_p1   (mon_shadow[PK_BK_P1*PK_WORD_W+:PK_WORD_W]),
-      .in_p2   (mon_shadow[PK_BK_P2*PK_WORD_W+:PK_WORD_W]),
-      .in_a1   (mon_shadow[PK_BK_A1*PK_WORD_W+:PK_WORD_W]),
-      .in_a2   (mon_shadow[PK_BK_A2*PK_WORD_W+:PK_WORD_W]),
+      .in_p1   (mon_shadow[PK_BK_P1*WORD_W+:WORD_W]),
+      .in_p2   (mon_shadow[PK_BK_P2*WORD_W+:WORD_W]),
+      .in_a1   (mon_shadow[PK_BK_A1*WORD_W+:WORD_W]),
+      .in_a2   (mon_shadow[PK_BK_A2*WORD_W+:WORD_W]),
       .out_pass(mon_commit_ok)
   );
 
@@ -322,7 +331,10 @@ module pk_mon #(
   // PROPOSAL TEST
   // The test runs under the rmax in force. An rmax change lands only at a
   // boundary, which ends the proposal anyway.
-  pk_mon_prop u_prop (
+  pk_mon_prop #(
+      .POLE_W(WORD_W),
+      .POLE_F(POLE_F)
+  ) u_prop (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_clear (mon_edge),
@@ -414,7 +426,7 @@ module pk_mon #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mon_rmax_act <= 1'b0;
-      mon_rmax_new <= PK_RMAX_MAX;
+      mon_rmax_new <= RMAX_TOP;
     end else begin
       if (regs_rmax_wr) begin
         mon_rmax_act <= 1'b1;
@@ -428,17 +440,19 @@ module pk_mon #(
   // The square settles in three cycles, long before the reciprocal is done.
   always @(posedge clk) begin
     mon_rsq_hi_s1  <= {{RMAX_HALF_W{1'b0}}, mon_rmax_new} *
-        {{PK_RMAX_W{1'b0}}, mon_rmax_new[PK_RMAX_W-1:RMAX_HALF_W]};
+        {{RMAX_W{1'b0}}, mon_rmax_new[RMAX_W-1:RMAX_HALF_W]};
     mon_rsq_lo_s1  <= {{RMAX_HALF_W{1'b0}}, mon_rmax_new} *
-        {{PK_RMAX_W{1'b0}}, mon_rmax_new[RMAX_HALF_W-1:0]};
+        {{RMAX_W{1'b0}}, mon_rmax_new[RMAX_HALF_W-1:0]};
     mon_rsq_new_s2 <= {mon_rsq_hi_s1, {RMAX_HALF_W{1'b0}}} + {{RMAX_HALF_W{1'b0}}, mon_rsq_lo_s1};
-    mon_k2m1_s3    <= mon_rsq_new_s2[RSQ_W-1:PK_POLE_F] -
-        {{(PK_RMAX_W - 1) {1'b0}}, (mon_rsq_new_s2[PK_POLE_F-1:0] == {PK_POLE_F{1'b0}})};
+    mon_k2m1_s3    <= mon_rsq_new_s2[RSQ_W-1:POLE_F] -
+        {{(RMAX_W - 1) {1'b0}}, (mon_rsq_new_s2[POLE_F-1:0] == {POLE_F{1'b0}})};
   end
 
   // The quotient register holds the new INV as soon as it is done, so the
   // proposal test reads its own copy of the INV in force.
   pk_mon_recip #(
+      .RMAX_W   (RMAX_W),
+      .INV_W    (INV_W),
       .INV_RESET(INV_RESET)
   ) u_recip (
       .clk      (clk),
@@ -462,30 +476,36 @@ module pk_mon #(
     endcase
   end
 
-  pk_mon_project u_project (
+  pk_mon_project #(
+      .POLE_W(WORD_W),
+      .POLE_F(POLE_F)
+  ) u_project (
       .clk    (clk),
       .in_rmax(mon_rmax_new),
       .in_rsq (mon_rsq_new_s2),
       .in_k2m1(mon_k2m1_s3),
       .in_inv (mon_inv),
-      .in_p1  (mon_lane_in[0*PK_WORD_W+:PK_WORD_W]),
-      .in_p2  (mon_lane_in[1*PK_WORD_W+:PK_WORD_W]),
-      .in_a1  (mon_lane_in[2*PK_WORD_W+:PK_WORD_W]),
-      .in_a2  (mon_lane_in[3*PK_WORD_W+:PK_WORD_W]),
-      .out_p1 (mon_proj_poles[0*PK_WORD_W+:PK_WORD_W]),
-      .out_p2 (mon_proj_poles[1*PK_WORD_W+:PK_WORD_W]),
-      .out_a1 (mon_proj_poles[2*PK_WORD_W+:PK_WORD_W]),
-      .out_a2 (mon_proj_poles[3*PK_WORD_W+:PK_WORD_W])
+      .in_p1  (mon_lane_in[0*WORD_W+:WORD_W]),
+      .in_p2  (mon_lane_in[1*WORD_W+:WORD_W]),
+      .in_a1  (mon_lane_in[2*WORD_W+:WORD_W]),
+      .in_a2  (mon_lane_in[3*WORD_W+:WORD_W]),
+      .out_p1 (mon_proj_poles[0*WORD_W+:WORD_W]),
+      .out_p2 (mon_proj_poles[1*WORD_W+:WORD_W]),
+      .out_a1 (mon_proj_poles[2*WORD_W+:WORD_W]),
+      .out_a2 (mon_proj_poles[3*WORD_W+:WORD_W])
   );
 
-  pk_mon_region u_retest (
+  pk_mon_region #(
+      .POLE_W(WORD_W),
+      .POLE_F(POLE_F)
+  ) u_retest (
       .clk     (clk),
       .in_rmax (mon_rmax_new),
       .in_rsq  (mon_rsq_new_s2),
-      .in_p1   (mon_proj_poles[0*PK_WORD_W+:PK_WORD_W]),
-      .in_p2   (mon_proj_poles[1*PK_WORD_W+:PK_WORD_W]),
-      .in_a1   (mon_proj_poles[2*PK_WORD_W+:PK_WORD_W]),
-      .in_a2   (mon_proj_poles[3*PK_WORD_W+:PK_WORD_W]),
+      .in_p1   (mon_proj_poles[0*WORD_W+:WORD_W]),
+      .in_p2   (mon_proj_poles[1*WORD_W+:WORD_W]),
+      .in_a1   (mon_proj_poles[2*WORD_W+:WORD_W]),
+      .in_a2   (mon_proj_poles[3*WORD_W+:WORD_W]),
       .out_pass(mon_retest_pass)
   );
 
@@ -522,7 +542,7 @@ module pk_mon #(
   // RMAX IN FORCE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_rmax   <= PK_RMAX_MAX;
+      mon_rmax   <= RMAX_TOP;
       mon_rsq_q  <= RSQ_RESET;
       mon_k2m1_q <= K2M1_RESET;
       mon_inv_q  <= INV_RESET;
@@ -537,7 +557,7 @@ module pk_mon #(
   // BANKS
   pk_mon_bank #(
       .BIQUAD_ENABLE(BIQUAD_ENABLE),
-      .WORD_W       (PK_WORD_W)
+      .WORD_W       (WORD_W)
   ) u_bank (
       .clk             (clk),
       .rst_n           (rst_n),

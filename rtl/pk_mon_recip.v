@@ -1,6 +1,8 @@
 // Reciprocal INV = floor(2^44 / rmax) by restoring division, one quotient bit per cycle.
 module pk_mon_recip #(
-    parameter [23:0] INV_RESET = 24'd0
+    parameter integer RMAX_W = 22,
+    parameter integer INV_W = 24,
+    parameter [INV_W-1:0] INV_RESET = {INV_W{1'b0}}
 ) (
     clk,
     rst_n,
@@ -10,11 +12,9 @@ module pk_mon_recip #(
     out_inv
 );
 
-  localparam integer RMAX_W = 22;
-  localparam integer INV_W = 24;  // rmax >= 2^21 keeps INV <= 2^23
   localparam integer REM_W = RMAX_W + 1;
   localparam integer STEP_W = 5;
-  localparam [REM_W-1:0] REM_START = {2'b01, {(REM_W - 2) {1'b0}}};  // 2^44 / 2^23
+  localparam [REM_W-1:0] REM_START = {2'b01, {(REM_W - 2) {1'b0}}};  // 2^(2 RMAX_W) / 2^(INV_W - 1)
 
   input wire clk;
   input wire rst_n;

@@ -138,6 +138,17 @@ module pk_mon_chk #(
     return result;
   endfunction
 
+  // A proposal is open from the cycle after adapt_prop until its boundary.
+  logic chk_prop_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_prop_open <= 1'b0;
+    end else begin
+      chk_prop_open <= (chk_prop_open || adapt_prop) && !chk_edge;
+    end
+  end
+
   // Verible breaks temporal expressions apart, so they keep this layout.
   // verilog_format: off
 
@@ -174,17 +185,17 @@ module pk_mon_chk #(
     $error("poles of bank A fail the region test");
   end
 
+  // C and G hold region-tested poles even when no snapshot is in them, as
+  // the formal proof states.
   a_bank_c_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mon_snap_full |-> chk_region_ok(mon_bank_c, mon_rmax))
+  assert property (@(posedge clk) disable iff (!rst_n) chk_region_ok(mon_bank_c, mon_rmax))
   else begin
     chk_errors++;
     $error("poles of snapshot candidate C fail the region test");
   end
 
   a_bank_g_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mon_snap_valid |-> chk_region_ok(mon_bank_g, mon_rmax))
+  assert property (@(posedge clk) disable iff (!rst_n) chk_region_ok(mon_bank_g, mon_rmax))
   else begin
     chk_errors++;
     $error("poles of snapshot G fail the region test");
@@ -290,6 +301,13 @@ module pk_mon_chk #(
   else begin
     chk_errors++;
     $error("write into P after the proposal");
+  end
+
+  a_prop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_prop |-> !chk_prop_open)
+  else begin
+    chk_errors++;
+    $error("second proposal before the boundary of the first");
   end
 
   a_biquad_clear :
@@ -553,10 +571,10 @@ module pk_mon_chk #(
       assert (chk_region_ok(mon_bank_a, mon_rmax))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_bank_c_region :
-      assert (!mon_snap_full || chk_region_ok(mon_bank_c, mon_rmax))
+      assert (chk_region_ok(mon_bank_c, mon_rmax))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_bank_g_region :
-      assert (!mon_snap_valid || chk_region_ok(mon_bank_g, mon_rmax))
+      assert (chk_region_ok(mon_bank_g, mon_rmax))
       else chk_imm_errors <= chk_imm_errors + 1;
       i_bank_p_after_edge :
       assert (!chk_edge_q || (mon_bank_p == mon_bank_a))
@@ -598,6 +616,9 @@ module pk_mon_chk #(
       else chk_imm_errors <= chk_imm_errors + 1;
       i_wr_before_prop :
       assert (!chk_wr || (!mon_prop_busy && !mon_prop_ready))
+      else chk_imm_errors <= chk_imm_errors + 1;
+      i_prop_once :
+      assert (!adapt_prop || !chk_prop_open)
       else chk_imm_errors <= chk_imm_errors + 1;
       i_commit_takes_shadow :
       assert (!mon_commit_done || (mon_bank_a == chk_keep(chk_shadow_q)))

@@ -269,6 +269,48 @@ module pk_seq_chk (
     $error("budget count %0d in state %0d, budget %0d", seq_budget_ticks, seq_state, chk_budget);
   end
 
+  // LOCK OR ALARM
+  // Every state has a budget of cycles, so from a restart the sequencer locks
+  // or times out within the sum of the budgets. A budget change restarts the
+  // count, and a zero budget turns the bound off.
+  logic [5*BUDGET_W-1:0] chk_cfg_budget_q;
+  logic [31:0] chk_wait;
+  logic [31:0] chk_wait_limit;
+  logic chk_budgets_set;
+  logic chk_settled;
+
+  always_comb begin
+    chk_wait_limit = 32'd0;
+    chk_budgets_set = 1'b1;
+    for (int i = 0; i < 5; i++) begin
+      chk_wait_limit += PK_PRESCALE * 32'(cfg_budget[i*BUDGET_W+:BUDGET_W]);
+      chk_budgets_set &= cfg_budget[i*BUDGET_W+:BUDGET_W] != '0;
+    end
+  end
+
+  assign chk_settled = seq_lock || seq_data_locked || (seq_state == PK_SEQ_FAIL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_wait <= '0;
+      chk_cfg_budget_q <= '0;
+    end else begin
+      chk_cfg_budget_q <= cfg_budget;
+      if (chk_restart || seq_timeout_evt || chk_settled || (cfg_budget != chk_cfg_budget_q)) begin
+        chk_wait <= '0;
+      end else if (chk_wait != '1) begin
+        chk_wait <= chk_wait + 1'b1;
+      end
+    end
+  end
+
+  a_lock_or_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_budgets_set |-> chk_wait <= chk_wait_limit)
+  else begin
+    chk_errors++;
+    $error("no lock and no timeout for %0d cycles, bound %0d", chk_wait, chk_wait_limit);
+  end
+
   // MSE
   a_mse_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
