@@ -39,7 +39,7 @@ issues.
      - high
      - Banks store poles as exactly the 24-bit loop values. The region test,
        projection and retest work on those values in exact integer arithmetic.
-     - test_mon (region edges at full and half rmax), the region assertion of pk_mon_chk on bank A, apb_commit. The boundary-riding pole waits for the tail sections and adaptation, not built.
+     - test_mon (region edges at full and half rmax), the region assertion of pk_mon_chk on bank A, apb_commit. The boundary-riding pole waits for the tail sections and adaptation, not built. make formal (mon_region) proves that the loop values of A, C and G pass the exact region test for the rmax in force, at 6-bit poles.
    * - R3
      - FFE window shifted by a zero-advance slip, because tap 0 was "the
        newest sample in the delay line".
@@ -83,13 +83,13 @@ issues.
      - An rmax write is a bank event. A, P, C and G are projected and retested
        under the new value and applied with it at one boundary. A set that
        still fails gets zero poles.
-     - test_mon (rmax projection, rmax change meeting a rollback and a capture), bank_rmax.
+     - test_mon (rmax projection, rmax change meeting a rollback and a capture), bank_rmax. make formal (mon_region) proves that every rmax change leaves A, C and G inside the new rmax, at 6-bit poles.
    * - R9
      - Budgets counted in symbols never run out when the strobes stop.
      - medium
      - Budgets count clock cycles through a divide-by-32 prescaler, and
        watchdogs on both strobes raise alarm causes and drop lock.
-     - strobe_stop_agc, strobe_stop_data, strobe_budget, test_seq (AGC budget without decisions). The bound proof is not written yet.
+     - strobe_stop_agc, strobe_stop_data, strobe_budget, test_seq (AGC budget without decisions). make formal (seq_live) proves lock or a timeout within 32 times the sum of the budgets, with decisions and watchdogs free, at full width.
    * - S1
      - Reloading the MSE with GOOD_MSE at a rollback gives an instant false
        relock, which unblocks the MSE cause and resets the count of rollbacks

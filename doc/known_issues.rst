@@ -73,8 +73,8 @@ Missed or unmeasured targets
   Acquisition from a phase offset (tr_acquire_phase, build 0_1_1), from
   +200 ppm (tr_acquire_fast) and slips at full ppm with the tail sections on
   (tr_slip) pass, the last two in both timing builds.
-* Coverage (90 % of lines and branches), the SymbiYosys proofs and the place
-  and route run (``make pnr``) have not been run.
+* Coverage (90 % of lines and branches) and the place and route run
+  (``make pnr``) have not been run.
 * Timing after routing. ``make synth`` placed build 1_1_1 from the RTL before
   the sign-error canceller update and the biquad input shift with a setup
   slack of +0.86 ps and a hold slack of +31.1 ps at the worst of the two
@@ -125,6 +125,14 @@ Verification gaps
   minutes it aims at. Most of it is the Verilator generation and C++
   compilation of the five top-level builds, which need about 5 GB each in
   Verilator and take turns for that step.
+* The region proof (``make formal``, mon_region) runs at 6-bit poles and a
+  4-bit rmax, and it assumes the refusals of pk_regs and the proposal contract
+  of pk_adapt instead of including them. A run at 8-bit poles with 6 fraction
+  bits did not finish its induction within 6 minutes. The full-width
+  arithmetic is covered by simulation only.
+* The sequencer bound (seq_live) holds up to the first lock and for non-zero
+  budgets only. After the first lock the DATA budget stops by design, and a
+  zero budget has no limit.
 * The mutant rows of logic added after the draw (M32 to M34, M40, M41, M50 to
   M54) were chosen by hand on that logic, not drawn by ``dv/mutants/draw.sh``.
 

@@ -461,6 +461,106 @@ the pole gears keep a factor of two from that.
      - a biquad with a double root at 0.998 and no output, at biquad input
        shifts 0 and 15, then the gains and poles adapting at shift 15
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each harness
+holds one unit, resets it once and then leaves every input free apart from the
+assumptions listed below, so restarts, strobes and requests come at any
+cycle. Yosys reads the RTL with ``read_slang``, which takes immediate
+assertions only, so the harnesses state each property as one expression. The
+same properties run in every simulation as concurrent SVA in the bound
+checkers. A proof that ends in anything but PASS fails the target, and each
+.sby file stops its engine after 270 s. The proofs run side by side, and the
+times below are from one ``make formal`` run that took 147 s in all, with the
+machine shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - property
+     - engine and depth
+     - size
+     - time
+   * - mon_region
+     - the poles of banks A, C and G pass the region test for the rmax in
+       force, and the rmax in force lies between 0.5 and RMAX_MAX
+       (a_bank_a_region, a_bank_c_region, a_bank_g_region, a_rmax_range in
+       pk_mon_chk)
+     - smtbmc (bitwuzla), k-induction, k = 16, unbounded
+     - poles S6F4, rmax U4F4
+     - 147 s
+   * - mon_atomic
+     - bank A changes only in the cycle after a boundary or a restart, and a
+       boundary is the last cycle of a window, 7 cycles after its pre strobe
+       with no later one (a_bank_a_at_boundary, a_bank_a_at_edge)
+     - smtbmc (yices), k-induction, k = 4, unbounded
+     - full widths
+     - 53 s
+   * - seq_live
+     - from reset, a restart or a timeout, the sequencer locks or raises a
+       timeout within 32 (B_AGC + B_BLIND + B_SYNC + B_TRAIN + B_DATA) cycles, where B are the BUDGET registers (a_lock_or_alarm in
+       pk_seq_chk)
+     - smtbmc (yices), k-induction, k = 4, unbounded, and a cover run that
+       reaches both lock and a timeout
+     - full widths, every non-zero budget
+     - 53 s, cover 37 s
+
+The region property is the test of the specification on the loop values:
+|p1|, |p2| <= rmax, |a2| < rmax^2 and |a1| rmax < rmax^2 + a2, all in integers
+with every product at its full width. It covers every way a pole set reaches
+A: a proposal that passes, is projected or is rejected, a commit, a
+rollback, an rmax change with its projected or zeroed copies, and a restart.
+Only the poles are checked, because no other word bears on stability. The
+proof also holds a set of invariants that make the induction close. They are
+proven with the rest, and they say that the results of the commit test, the
+proposal test and the projection lane belong to the set and the rmax they will
+be applied with. The induction needs 16 steps, because the projection lane
+counts a result only 13 cycles after the last bank load, and a shorter
+induction can start inside that wait with stale results.
+As a check that the proof is not vacuous, we ran it once on a copy of the RTL
+whose region test passed on equality (``<=`` for ``<`` in the biquad
+condition), and it failed with a counterexample of 11 cycles. An induction of
+14 steps fails on the lane results.
+
+For the sequencer the harness counts the cycles since the last reset, restart
+or timeout in which lock is low and the state is not FAIL, and the proof
+bounds that count. Decisions, the watchdog inputs and rollbacks are free, so
+the bound holds when every strobe stops in any state. A timeout without auto
+restart leaves the sequencer in FAIL, which ends the count.
+
+What the proofs leave out:
+
+* mon_region runs at 6-bit poles with 4 fraction bits and a 4-bit rmax
+  (0.5 to 15/16) instead of S24F22 and U22F22. The monitor and its region,
+  projection and reciprocal modules take these widths as parameters, which
+  default to the full ones, so the proof runs the same code. The full-width
+  arithmetic rests on test_mon (region edges at full and half rmax) and on
+  the region assertions in every simulation.
+* pk_regs is not in mon_region. Its refusals are assumed: S holds still from a
+  commit request until the result, no rmax write while a commit or an rmax
+  change is pending, no commit while a capture or an rmax change is pending,
+  and a written rmax lies between 0.5 and RMAX_MAX. test_regs and apb_commit
+  cover these refusals.
+* pk_adapt is not in mon_region either. It is assumed not to write P and not to
+  start a second proposal between a proposal and its boundary. pk_mon_chk
+  checks both in every simulation (a_wr_before_prop, a_prop_once).
+* mon_region proves the biquad build. Without the biquad, a1, a2 and gb are
+  zero in every bank, which always passes.
+* mon_atomic proves bank A at the port of pk_mon. That pk_ffe and pk_dfe read
+  every coefficient of a symbol inside its window is checked by their own
+  checkers and the bit-exact top-level tests, not proven.
+* seq_live cuts out pk_seq_mse, so the MSE, its valid flag and the SNR are
+  free and the bound holds whatever the MSE does. The configuration is held
+  still, every budget is non-zero (a zero budget has no limit by design), and
+  the restart register follows its next-cycle value, as pk_regs drives them.
+* seq_live ends at the first lock. After it the DATA budget stops by design,
+  and a later loss of lock is supervised by the relock count, which counts
+  decisions, and by the strobe watchdogs in pk_seq_strobe. The alarm itself is
+  the timeout event. pk_regs turns it into a sticky cause, which strobe_budget
+  and test_regs check.
+
 Mutants
 -------
 
@@ -527,5 +627,5 @@ cycle counts far more than one that checks every transaction.
 Not run yet
 -----------
 
-* Coverage and the SymbiYosys proofs.
+* Coverage.
 * Most of the long runs of ``make test_top_long`` (see the known issues).
