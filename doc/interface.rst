@@ -659,32 +659,57 @@ before the subtract cycle.
 Update
 ^^^^^^
 
-When sample m is updated, every tap of its phase changes by sign-error LMS:
+Sign-error LMS updates the taps of one phase per sample. The error comes from
+one of two sources:
 
-    h[p][j] = sat(h[p][j] + sgn(r_m) * t(i_m - j) * 2^(15 - s), 24)
+* the residual r_m of the sample itself, from reset or restart until the
+  switch (see "Error source switch");
+* the sign of the symbol error of a decision, dec_error of symbol k, after the
+  switch.
 
-with sgn(0) = 0, t the level of the symbol (0 for a missing symbol) and s the
-step shift of the gear of sample m. The change is in LSBs of h (2^-23), so a
-tap moves by |t| * 2^-(s + 8), from 7 * 2^-8 at s = 0 down to 2^-23 for
-|t| = 1 at s = 15. The product is formed by shift and add, and the sum
-saturates to the S24F23 range before it is stored. The taps are
-updated six at a time. The update of taps 6q to 6q + 5 (q = 0..15) lands at
-the clock edge that ends cycle a_m + 2 + q, and v_{m+2}[j] is the value of the
-tap right after that edge. The two phases alternate, so the store serves six
-reads and six writes for the update in every cycle.
+The residual carries the far-end signal. Once the far end talks and its eye is
+open, the far end alone decides the sign of r_m and the residual source levels
+off near -23 dB of misadjustment, where the hand-over needs about -30 dB. The
+symbol error no longer contains the far-end symbols, but it sees the residual
+echo through the interpolator and the FFE, several symbols late. Its update
+therefore uses the transmit levels filtered by the FFE taps as the regressor,
+and a finer step.
+
+Both sources use the same sweep. When sample m is updated, every tap j of its
+phase p changes by
+
+    h[p][j] = sat(h[p][j] + sgn(err_m) * g_m[j] * 2^(15 - s), 24)
+
+with sgn(0) = 0 and s the step shift of the gear of sample m. With the residual
+source err_m = r_m and g_m[j] = t(i_m - j), the level of the symbol (0 for a
+missing symbol). With the symbol-error source err_m = dec_error of the symbol
+chosen for sample m and g_m[j] is -1, 0 or 1 (see "Symbol-error regressor").
+The change is in LSBs of h (2^-23), so a tap moves by |g| * 2^-(s + 8), from
+7 * 2^-8 at s = 0 down to 2^-23 for |g| = 1 at s = 15. The product is formed
+by shift and add, and the sum saturates to the S24F23 range before it is
+stored. The taps are updated six at a time. The update of taps 6q to 6q + 5
+(q = 0..15) lands at the clock edge that ends cycle a_m + 2 + q, and
+v_{m+2}[j] is the value of the tap right after that edge. The two phases
+alternate, so the store serves six reads and six writes for the update in
+every cycle.
 
 Sample m is updated when it is not missing and, in cycle a_m + 1,
-EC_CFG.ADAPT_EN is set and EC_CFG.FREEZE is clear. An EC_CFG write with its
+EC_CFG.ADAPT_EN is set, EC_CFG.FREEZE is clear and, with the symbol-error
+source, a symbol is chosen for it. An EC_CFG or EC_ERR_GEAR write with its
 access phase at or before a_m is therefore in force for sample m.
 
-Let c_m be the number of samples updated since the latest of reset, restart
-and the last sample that found ADAPT_EN clear. Sample m uses the step shift
-SH0 while c_m < 1024 LEN0, SH1 while c_m < 1024 (LEN0 + LEN1), and SH2 after
-that. FREEZE holds c_m, so adaptation resumes in the gear it left. Clearing
-ADAPT_EN starts the schedule again from gear 0.
+Let c_m be the number of samples updated since the latest of reset, restart,
+the switch and the last sample that found ADAPT_EN clear. With the residual
+source sample m uses the step shift EC_CFG.SH0 while c_m < 1024 LEN0, SH1
+while c_m < 1024 (LEN0 + LEN1), and SH2 after that, with LEN0 and LEN1 of
+EC_CFG. With the symbol-error source the same rule takes SH0, SH1, SH2, LEN0
+and LEN1 from EC_ERR_GEAR. FREEZE holds c_m, so adaptation resumes in the gear
+it left. Clearing ADAPT_EN starts the schedule of the source in force again
+from gear 0.
 
-A tap moves |t| steps per update, 4 on average over the PAM-8 levels, so
-its mean movement is about two shifts above the step of its gear.
+With the residual source a tap moves |t| steps per update, 4 on average over
+the PAM-8 levels, so its mean movement is about two shifts above the step of
+its gear. With the symbol-error source it moves one step.
 
 A sample counts once in CNT_SAT_EC if its residual or the update of any of its
 taps saturates. The count is made at the edge that ends cycle a_m + 18.
@@ -695,15 +720,142 @@ taps saturates. The count is made at the edge that ends cycle a_m + 18.
    * - cycle
      - echo canceller, sample m of phase p
    * - a_m
-     - ADC strobe
+     - ADC strobe, and dec_strobe of symbol k when d_k = m
    * - a_m + 1
-     - r_m formed, the newest transmit term added last; EC_CFG and gear taken
+     - r_m formed, the newest transmit term added last; EC_CFG, EC_ERR_GEAR,
+       the source, the gear and the symbol chosen for sample m taken
    * - a_m + 2 + q, q = 0..15
      - update of taps 6q to 6q + 5 of phase p lands at the end of the cycle
    * - a_m + 18
      - CNT_SAT_EC counts sample m
    * - a_m + 33
      - r_{m+2} formed from v_{m+2}
+
+Error source switch
+^^^^^^^^^^^^^^^^^^^
+
+EC_ERR.STATE names the sequencer state from which decisions count towards the
+switch, and EC_ERR.AFTER how many of them, in units of 64. A decision counts
+when the sequencer state in its dec_strobe cycle has a code from STATE to 5
+(DATA). This is the state that set the mode of the symbol, unless a budget ran
+out since. The switch happens at the end of the dec_strobe cycle of the
+decision that brings the count to 64 AFTER, or of the first counting decision
+when AFTER = 0. From then until restart or reset the symbol-error source is in
+force. STATE = 0 keeps the residual source for good, which is the reset value.
+Each decision is counted under EC_ERR as it stands in its dec_strobe cycle, so
+a write with its access phase before that cycle applies to it.
+
+We use STATE = 2 (BLIND) and AFTER = 16, so the canceller changes source 1,024
+decisions into the blind start, once the AGC has settled and the two-level
+decisions are usable. Writes of EC_ERR do not undo a switch that has happened.
+The count and the switch are cleared by reset and restart only. EC_CFG.ADAPT_EN
+and FREEZE do not stop the count.
+
+Decision samples
+^^^^^^^^^^^^^^^^
+
+The dec_strobe of symbol k falls exactly on the grid point of an ADC sample,
+because it comes LAT + 16 K = 16 (K + 3) cycles after the strobe of the cursor
+basepoint b(n_k - K). We call that sample d_k = b(n_k - K) + K + 3. Let
+h_k = 1 when the cursor interpolant lies at least half a sample after its
+basepoint (mu(n_k - K) >= 2^31), else h_k = 0. Without timing recovery
+h_k = 0. The sample nearest the cursor interpolant is then b(n_k - K) + h_k,
+and the sample top_k = d_k - 3 + h_k sits K samples after it, near tap 0.
+
+With the symbol-error source sample m is given a symbol as follows:
+
+* the symbol k with d_k = m, if there is one;
+* else the symbol k with d_k = m - 1, if there is one;
+* else none, and sample m is not updated.
+
+Symbols are normally 32 cycles apart, so symbol k updates the phase of d_k in
+the sweep of sample d_k and the other phase in the sweep of d_k + 1. Around a
+slip (the cursor basepoint moves by 0 or 2 samples instead of 1) two symbols
+can be 16 cycles apart, and then the second phase of the older symbol is never
+updated. When they are 48 cycles apart, sample d_k + 2 is not updated.
+
+Symbol-error regressor
+^^^^^^^^^^^^^^^^^^^^^^
+
+For every transmit symbol i the canceller keeps two filtered levels, the
+transmit levels through the even and through the odd FFE taps:
+
+    F_0(i) = sum_{l=0..15} q_{2l} * t(i - l)
+    F_1(i) = sum_{l=0..15} q_{2l+1} * t(i - l)                     (exact)
+
+with q_j = floor(c_j / 2^11) (S7F4), c_j the datapath coefficient of FFE tap j
+(S18F15, the upper 18 bits of its word in bank A), and q_j = 0 for a tap that
+the FFE mask in force for the datapath disables. F_0(i) and F_1(i) are formed
+for every symbol that enters the canceller, missing ones included (t = 0),
+from bank A and the FFE mask as they stand in cycle b_{i+1} - 1, where b_{i+1}
+is the strobe cycle (or grid point) of the next symbol. They enter the
+filtered history at boundary i + 1, together with that symbol. F(i) = 0 for
+i < 0 and for every symbol before reset or restart. The products are formed
+by shift and add, and only sgn(F) is kept.
+
+Let k be the symbol chosen for sample m and h = h_k. The regressor of tap j is
+
+    g_m[j] = sgn(F_{1-h}(i_m - 2 + h - j))      when d_k = m
+    g_m[j] = sgn(F_h(i_m - 2 - j))              when d_k = m - 1
+
+Tap j' of the FFE takes the residual of sample top_k - j' when every
+interpolant lies nearest its own sample, and the samples of phase p come from
+FFE taps of one parity only, so g_m follows the path from the ADC sample
+through the interpolator and the FFE to the slicer to within half a sample.
+The regressor reaches back to symbol i_m - 112, which the canceller keeps in
+its level and filtered histories.
+
+A fixed sign per phase, or a sign taken from the FFE taps next to the cursor,
+does not follow the path on long lines. Those FFEs spread their energy over
+many taps of alternating sign, so the loop gain of such an update changes sign
+inside the band and the canceller diverges.
+
+Step of the symbol-error source
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The update of symbol k reaches the taps 16 (K + 3) cycles after the cursor
+basepoint, up to 17 symbols, and its effect on the slicer is seen only in
+later decisions. That delay cuts the loop gain at which the update stays
+stable to about 0.09 of the undelayed value, so gear 0 of EC_ERR_GEAR starts
+four shifts (a factor of 16) below the step an undelayed loop could take. In
+the float64 run below, gear shifts of 4, 6 and 8 left the slicer misadjustment
+near -28 dB with the full delay, while 8, 10 and 12 reached -40 dB and below.
+
+We use EC_ERR_GEAR = 0x0E02_CA80: SH0 8 for 2,048 updated samples (1,024
+symbols), SH1 10 up to 16,384, then SH2 12.
+
+Special cases
+^^^^^^^^^^^^^
+
+* Freeze. EC_CFG.FREEZE stops the updates of both sources and holds c_m. The
+  switch count goes on. The freeze of the adaptation engine (FREEZE.THR) does
+  not apply to the canceller.
+* Impulse burst. A symbol moves a tap by one step at most, whatever the size
+  of its error, so a burst of B symbols moves a tap by at most B steps of the
+  gear in force. The residual source moves a tap by at most 7 steps per sample.
+* Slip. Handled by the choice of symbols above. The regressor follows the
+  slip through d_k and h_k, and no update is repeated.
+* Transmit strobe faults. A missing transmit symbol has t = 0 in the estimate,
+  in the residual update and in F. A strobe dropped off the grid is replaced
+  by the missing symbol at its grid point.
+* Missing ADC sample. It is not updated, so the symbol chosen for it loses the
+  update of that phase.
+* Restart. Restart clears the switch and its count, c_m, both histories and the
+  symbols waiting for a sample. Decisions before restart are never used.
+
+Design basis
+^^^^^^^^^^^^
+
+The float64 model ``dv/python/pk_float_echo.py`` (``make float_echo``) runs the
+canceller on the echo channels with the strongest FFE boost (ch33, ch17) and on
+ch27 of ec_converge, with the echo 9 dB above the far-end signal, AWGN of
+0.002 and the far end talking from the first symbol: two-level decisions for
+3,000 symbols, the two-level PRBS until symbol 20,000, then PAM-8 data. The
+equalizer is the MMSE FFE, DFE and tail bank of each interpolator fraction,
+the timing is ideal, and the residual source uses shifts 6, 8 and 10 until the
+switch at symbol 2,048. We measure the misadjustment at the slicer: the power
+of the residual echo through the interpolator and the FFE over that of the
+whole echo through the same path. The hand-over needs -30 dB.
 
 Coefficient access
 ^^^^^^^^^^^^^^^^^^
@@ -756,7 +908,9 @@ Restart and reset
 ^^^^^^^^^^^^^^^^^
 
 Restart clears the transmit history (earlier symbols count as t = 0), the
-numbering of samples and symbols, the partial estimates and the gear count.
+filtered history, the numbering of samples and symbols, the partial estimates,
+the gear count, the error source switch and its count, and the symbols waiting
+for a sample.
 Restart cycles are the cycles in which CTRL.RESTART is set, from the cycle
 after the access phase that sets it, and the cycle of an internal restart. An
 update whose edge ends a restart cycle is dropped, so restart can cut the
@@ -767,8 +921,8 @@ before restart. A sample or transmit symbol whose strobe is in the last cycle
 before restart is ignored, because it would reach the canceller in the first
 restart cycle.
 
-The coefficients and EC_CFG are kept through restart, like the rest of the
-configuration. Reset clears every coefficient to zero.
+The coefficients, EC_CFG, EC_ERR and EC_ERR_GEAR are kept through restart,
+like the rest of the configuration. Reset clears every coefficient to zero.
 
 Line conditioner
 ~~~~~~~~~~~~~~~~
@@ -1772,6 +1926,16 @@ ignore writes.
      - RO
      - 0
      - [31:0] loop integrator I, two's complement, 2^-32 sample per interpolant (about 4295 per ppm), 0 when TR_ENABLE = 0
+   * - 0x0D0
+     - EC_ERR
+     - RW
+     - 0
+     - [2:0] STATE (sequencer state code from which decisions count towards the switch, 0 keeps the residual source), [15:8] AFTER (decisions before the switch, units of 64)
+   * - 0x0D4
+     - EC_ERR_GEAR
+     - RW
+     - 0
+     - gears of the symbol-error source: [7:4] SH0, [11:8] SH1, [15:12] SH2 (step 2^-(SH + 8)), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
    * - 0x100
      - MSE
      - RO
