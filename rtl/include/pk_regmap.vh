@@ -283,9 +283,15 @@ localparam integer PK_EC_GEAR_UNIT = 1024;  // updated samples per unit of gear 
 localparam [31:0] PK_EC_CFG_MASK = 32'hFFFF_FFF3;
 
 // ECHO CANCELLER ERROR SOURCE FIELDS
-localparam [31:0] PK_EC_ERR_MASK = 32'hFFFF_FFFF;
+localparam integer PK_EC_ERR_STATE_LSB = 0;  // sequencer state from which decisions count
+localparam integer PK_EC_ERR_STATE_W = 3;
+localparam integer PK_EC_ERR_AFTER_LSB = 8;  // decisions before the switch, units of 64
+localparam integer PK_EC_ERR_AFTER_W = 8;
+localparam integer PK_EC_ERR_AFTER_UNIT = 64;
+localparam [31:0] PK_EC_ERR_MASK = 32'h0000_FF07;
 localparam [31:0] PK_EC_ERR_RESET = 32'h0000_0000;
-localparam [31:0] PK_EC_ERR_GEAR_MASK = 32'hFFFF_FFFF;
+// EC_ERR_GEAR uses the gear fields of EC_CFG
+localparam [31:0] PK_EC_ERR_GEAR_MASK = 32'hFFFF_FFF0;
 localparam [31:0] PK_EC_ERR_GEAR_RESET = 32'h0000_0000;
 
 // verilator lint_on VARHIDDEN

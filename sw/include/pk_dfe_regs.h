@@ -89,15 +89,11 @@
 #define PK_TR_CFG_EN_MASK 0x00010000u
 #define PK_TR_CFG_MU0_MASK 0xFF000000u
 
-/* TR_GEAR, TR_ANCHOR, EC_ERR AND EC_ERR_GEAR, stored and read back */
+/* TR_GEAR AND TR_ANCHOR, stored and read back */
 #define PK_TR_GEAR_MASK 0xFFFFFFFFu
 #define PK_TR_GEAR_RESET 0x00000000u
 #define PK_TR_ANCHOR_MASK 0xFFFFFFFFu
 #define PK_TR_ANCHOR_RESET 0x00000000u
-#define PK_EC_ERR_MASK 0xFFFFFFFFu
-#define PK_EC_ERR_RESET 0x00000000u
-#define PK_EC_ERR_GEAR_MASK 0xFFFFFFFFu
-#define PK_EC_ERR_GEAR_RESET 0x00000000u
 
 /* MEASUREMENTS */
 #define PK_REG_MSE 0x100u
@@ -448,6 +444,19 @@
 #define PK_EC_CFG_LEN_W 8u
 #define PK_EC_GEAR_UNIT 1024u
 #define PK_EC_CFG_MASK 0xFFFFFFF3u
+
+/* EC_ERR, switch of the update to the symbol error; EC_ERR_GEAR, its gears in the EC_CFG fields */
+#define PK_EC_ERR_STATE_LSB 0u
+#define PK_EC_ERR_STATE_MASK 0x00000007u
+#define PK_EC_ERR_STATE_W 3u
+#define PK_EC_ERR_AFTER_LSB 8u
+#define PK_EC_ERR_AFTER_MASK 0x0000FF00u
+#define PK_EC_ERR_AFTER_W 8u
+#define PK_EC_ERR_AFTER_UNIT 64u
+#define PK_EC_ERR_MASK 0x0000FF07u
+#define PK_EC_ERR_RESET 0x00000000u
+#define PK_EC_ERR_GEAR_MASK 0xFFFFFFF0u
+#define PK_EC_ERR_GEAR_RESET 0x00000000u
 
 /* EC_COEF, S24F23, reads sign-extended, one pending write at a time */
 #define PK_EC_WORDS 192u
