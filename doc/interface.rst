@@ -817,9 +817,10 @@ The update of symbol k reaches the taps 16 (K + 3) cycles after the cursor
 basepoint, up to 17 symbols, and its effect on the slicer is seen only in
 later decisions. That delay cuts the loop gain at which the update stays
 stable to about 0.09 of the undelayed value, so gear 0 of EC_ERR_GEAR starts
-four shifts (a factor of 16) below the step an undelayed loop could take. In
-the float64 run below, gear shifts of 4, 6 and 8 left the slicer misadjustment
-near -28 dB with the full delay, while 8, 10 and 12 reached -40 dB and below.
+four shifts (a factor of 16) below the step an undelayed loop could take. In a
+float64 run of 16,000 symbols on ch33 at mu = 0.4 (see "Design basis"), gear
+shifts of 4, 6 and 8 ended at a slicer misadjustment of -21.8 dB, and -20.9 dB
+with the full delay, while 8, 10 and 12 ended at -46.9 and -47.1 dB.
 
 We use EC_ERR_GEAR = 0x0E02_CA80: SH0 8 for 2,048 updated samples (1,024
 symbols), SH1 10 up to 16,384, then SH2 12.
