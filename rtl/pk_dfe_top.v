@@ -96,6 +96,8 @@ module pk_dfe_top #(
   wire                                 tr_sym_fin;
   wire [                 PK_NUM_W-1:0] tr_sym_num;
   wire                                 tr_slip_evt;
+  wire                                 tr_cur_valid;
+  wire                                 tr_cur_half;
   wire                                 tr_sat_evt;
   wire [                 PK_REG_W-1:0] tr_status;
   wire                                 ffe_valid;
@@ -275,6 +277,13 @@ module pk_dfe_top #(
           .cfg_ec       (regs_ec_cfg),
           .cfg_ec_err   (regs_ec_err),
           .cfg_ec_err_gear(regs_ec_err_gear),
+          .dec_strobe   (dec_strobe),
+          .dec_error    (dec_error),
+          .seq_state    (seq_state),
+          .ffe_coef     (ffe_coef),
+          .ffe_mask     (mon_ffe_mask),
+          .tr_cur_valid (tr_cur_valid),
+          .tr_cur_half  (tr_cur_half),
           .regs_ec_rd   (regs_ec_rd),
           .regs_ec_wr   (regs_ec_wr),
           .regs_ec_idx  (regs_ec_idx),
@@ -351,7 +360,9 @@ module pk_dfe_top #(
           .tr_sym_fin  (tr_sym_fin),
           .tr_sym_num  (tr_sym_num),
           .tr_slip_evt (tr_slip_evt),
-          .tr_sat_evt  (tr_sat_evt)
+          .tr_sat_evt  (tr_sat_evt),
+          .tr_cur_valid(tr_cur_valid),
+          .tr_cur_half (tr_cur_half)
       );
     end else begin : g_tr_bypass
       pk_tr_bypass u_tr (
@@ -370,6 +381,8 @@ module pk_dfe_top #(
       );
       assign tr_slip_evt = 1'b0;
       assign tr_sat_evt  = 1'b0;
+      assign tr_cur_valid = 1'b0;
+      assign tr_cur_half = 1'b0;
       assign tr_status   = {PK_REG_W{1'b0}};
     end
   endgenerate

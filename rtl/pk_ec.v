@@ -11,6 +11,13 @@ module pk_ec (
     cfg_ec,
     cfg_ec_err,
     cfg_ec_err_gear,
+    dec_strobe,
+    dec_error,
+    seq_state,
+    ffe_coef,
+    ffe_mask,
+    tr_cur_valid,
+    tr_cur_half,
     regs_ec_rd,
     regs_ec_wr,
     regs_ec_idx,
@@ -38,6 +45,9 @@ module pk_ec (
   localparam integer MOVE_W = PK_EC_DELTA_W + PK_LEV_W - 1;  // |t| * 2^(15 - s), at most 7 * 2^15
   localparam integer UNIT_SH = $clog2(PK_EC_GEAR_UNIT);
   localparam integer LEN_SUM_W = PK_EC_CFG_LEN_W + 1;
+  localparam integer FHIST_BITS = PK_EC_FHIST * 2;
+  localparam integer FGROUPS = PK_EC_FTAPS / PK_EC_FGRP;
+  localparam integer AFTER_SH = $clog2(PK_EC_ERR_AFTER_UNIT);
 
   // CONSTANTS
   localparam integer STEP_END = PK_EC_STEPS - 1;
@@ -52,6 +62,11 @@ module pk_ec (
   localparam [PK_EC_DELTA_W-1:0] STEP_TOP = {1'b1, {(PK_EC_DELTA_W - 1) {1'b0}}};  // 2^15, shift 0
   localparam signed [DIFF_W-1:0] DIFF_ONE = 1;
   localparam [PK_LEV_W-2:0] MAG_ONE = 1;
+  localparam [PK_LEV_W-1:0] LEV_PLUS = 1;
+  localparam [PK_LEV_W-1:0] LEV_MINUS = {PK_LEV_W{1'b1}};
+  localparam [PK_EC_SW_CNT_W-1:0] SW_CNT_ONE = 1;
+  localparam [PK_EC_HALF_PTR_W-1:0] HALF_PTR_ONE = 1;
+  localparam [HIST_IDX_W-1:0] FIDX_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -64,9 +79,16 @@ module pk_ec (
   // Bits [3:2] of EC_CFG are reserved.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CFG_W-1:0] cfg_ec;
-  input wire [CFG_W-1:0] cfg_ec_err;  // not used yet
-  input wire [CFG_W-1:0] cfg_ec_err_gear;  // not used yet
+  input wire [CFG_W-1:0] cfg_ec_err;
+  input wire [CFG_W-1:0] cfg_ec_err_gear;
+  input wire [PK_FFE_TAPS*PK_FFE_CW-1:0] ffe_coef;  // only the upper bits are used
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire dec_strobe;
+  input wire [PK_SOFT_W-1:0] dec_error;
+  input wire [PK_SEQ_W-1:0] seq_state;
+  input wire [PK_FFE_TAPS-1:0] ffe_mask;
+  input wire tr_cur_valid;
+  input wire tr_cur_half;
   input wire regs_ec_rd;
   input wire regs_ec_wr;
   input wire [PK_EC_IDX_W-1:0] regs_ec_idx;
@@ -94,6 +116,23 @@ module pk_ec (
     end
   endfunction
 
+  // SHIFT-AND-ADD PRODUCT OF A COARSE FFE TAP AND A LEVEL
+  function [PK_EC_FPROD_W-1:0] ec_fprod;
+    input [PK_EC_Q_W-1:0] coef;
+    input [PK_LEV_W-1:0] level;
+    reg [PK_LEV_W-2:0] mag;
+    reg [PK_EC_FPROD_W-1:0] term;
+    reg [PK_EC_FPROD_W-1:0] acc;
+    begin
+      mag = level[PK_LEV_W-1] ? (~level[PK_LEV_W-2:0] + MAG_ONE) : level[PK_LEV_W-2:0];
+      term = {{(PK_EC_FPROD_W - PK_EC_Q_W) {coef[PK_EC_Q_W-1]}}, coef};
+      acc = (mag[0] ? term : {PK_EC_FPROD_W{1'b0}}) +
+          (mag[1] ? (term << 1) : {PK_EC_FPROD_W{1'b0}}) +
+          (mag[2] ? (term << 2) : {PK_EC_FPROD_W{1'b0}});
+      ec_fprod = level[PK_LEV_W-1] ? (~acc + 1'b1) : acc;
+    end
+  endfunction
+
   // TAP MOVEMENT, LEVEL MAGNITUDE TIMES THE STEP
   // The step is a single power of two, so the three shifted terms never overlap and OR adds them.
   function [MOVE_W-1:0] ec_move;
@@ -118,6 +157,46 @@ module pk_ec (
   reg ec_tx_seen_q;  // a transmit symbol was taken since restart
   reg ec_tx_prev_q;  // a transmit symbol was taken in the previous cycle
   wire ec_tx_take;
+
+  // ERROR SOURCE SWITCH
+  wire ec_dec_take;
+  wire [PK_SEQ_W-1:0] ec_sw_state;
+  wire ec_sw_counts;
+  wire [PK_EC_SW_CNT_W-1:0] ec_sw_cnt_next;
+  wire [PK_EC_SW_CNT_W-1:0] ec_sw_limit;
+  wire ec_sw_set;
+  reg ec_sw_q;  // symbol-error source in force
+  reg [PK_EC_SW_CNT_W-1:0] ec_sw_cnt_q;
+
+  // CURSOR FRACTIONS AND DECISIONS
+  reg [PK_EC_HALF_N-1:0] ec_half_q;
+  reg [PK_EC_HALF_PTR_W-1:0] ec_half_wr_q;
+  reg [PK_EC_HALF_PTR_W-1:0] ec_half_rd_q;
+  wire ec_dec_half;
+  reg ec_sym_new_q;  // decision on the grid point of the sample being taken
+  reg ec_sym_new_pos_q;
+  reg ec_sym_new_neg_q;
+  reg ec_sym_new_half_q;
+  reg ec_sym_hold_q;  // decision on the grid point of the previous sample
+  reg ec_sym_hold_pos_q;
+  reg ec_sym_hold_neg_q;
+  reg ec_sym_hold_half_q;
+  wire ec_sym_avail;
+  wire ec_sym_pos;
+  wire ec_sym_neg;
+  wire ec_sym_fsel;
+  wire ec_sym_fdel;
+  wire ec_upd_take;
+
+  // FILTERED TRANSMIT LEVELS
+  reg [2*FGROUPS*PK_EC_FGRP_W-1:0] ec_fgrp_q;  // partial sums, even taps first
+  reg [2*FGROUPS*PK_EC_FGRP_W-1:0] ec_fgrp;
+  reg [PK_EC_FILT_W-1:0] ec_filt_even;
+  reg [PK_EC_FILT_W-1:0] ec_filt_odd;
+  reg [3:0] ec_fsign_q;  // odd {nonzero, negative}, even {nonzero, negative}
+  reg [FHIST_BITS-1:0] ec_fhist_even_q;
+  reg [FHIST_BITS-1:0] ec_fhist_odd_q;
+  reg [HIST_IDX_W-1:0] ec_fidx;
 
   // SAMPLE INTAKE AND RESIDUAL
   wire ec_smp_take;
@@ -151,12 +230,24 @@ module pk_ec (
   reg ec_upd_pos_q;
   reg ec_upd_neg_q;
   reg [PK_EC_DELTA_W-1:0] ec_upd_step_q;
+  // The enable and freeze bits always come from EC_CFG.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CFG_W-1:0] ec_gear_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SWEEP ISSUE
   reg ec_swp_act_q;
   reg [PK_EC_STEP_W-1:0] ec_swp_step_q;
   reg ec_swp_phase_q;
   reg ec_swp_off_q;  // history shifts since the sweep's newest symbol
+  reg ec_swp_src_q;  // sweep updates from a symbol error
+  reg ec_swp_fsel_q;  // filtered levels of the odd FFE taps
+  reg ec_swp_fdel_q;  // filtered levels one symbol newer
+  wire ec_issue_src;
+  wire ec_issue_fsel;
+  wire ec_issue_fdel;
+  wire [HIST_IDX_W-1:0] ec_issue_fbase;
+  reg [PK_EC_LANES*PK_LEV_W-1:0] ec_issue_reg;
   wire ec_issue;
   wire [PK_EC_STEP_W-1:0] ec_issue_step;
   wire ec_issue_phase;
@@ -169,6 +260,7 @@ module pk_ec (
   reg ec_s1_valid_q;
   reg [PK_EC_ROW_W-1:0] ec_s1_row_q;
   reg [PK_EC_LANES*PK_LEV_W-1:0] ec_s1_lev_q;
+  reg [PK_EC_LANES*PK_LEV_W-1:0] ec_s1_reg_q;  // regressor of the update
   reg [PK_LEV_W-1:0] ec_prev_lev_q;  // last level of the row before
   reg [PK_EC_LANES*MOVE_W-1:0] ec_s1_move_q;
   wire [ROW_BITS-1:0] ec_s1_coef;
@@ -239,6 +331,149 @@ module pk_ec (
     end
   endgenerate
 
+  // ERROR SOURCE SWITCH
+  assign ec_dec_take = dec_strobe & ~dp_restart;
+  assign ec_sw_state = cfg_ec_err[PK_EC_ERR_STATE_LSB+:PK_EC_ERR_STATE_W];
+  assign ec_sw_counts = ec_dec_take & ~ec_sw_q & (ec_sw_state != {PK_SEQ_W{1'b0}}) &
+      (seq_state >= ec_sw_state) & (seq_state <= PK_SEQ_DATA);
+  assign ec_sw_cnt_next = ec_sw_cnt_q + SW_CNT_ONE;
+  assign ec_sw_limit = {cfg_ec_err[PK_EC_ERR_AFTER_LSB+:PK_EC_ERR_AFTER_W], {AFTER_SH{1'b0}}};
+  assign ec_sw_set = ec_sw_counts & (ec_sw_cnt_next >= ec_sw_limit);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ec_sw_q     <= 1'b0;
+      ec_sw_cnt_q <= {PK_EC_SW_CNT_W{1'b0}};
+    end else if (dp_restart) begin
+      ec_sw_q     <= 1'b0;
+      ec_sw_cnt_q <= {PK_EC_SW_CNT_W{1'b0}};
+    end else begin
+      if (ec_sw_counts) begin
+        ec_sw_cnt_q <= ec_sw_cnt_next;
+      end
+      if (ec_sw_set) begin
+        ec_sw_q <= 1'b1;
+      end
+    end
+  end
+
+  // CURSOR FRACTIONS
+  // Timing recovery emits the cursor interpolant of every computed symbol in decision order.
+  assign ec_dec_half = ec_half_q[ec_half_rd_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ec_half_q    <= {PK_EC_HALF_N{1'b0}};
+      ec_half_wr_q <= {PK_EC_HALF_PTR_W{1'b0}};
+      ec_half_rd_q <= {PK_EC_HALF_PTR_W{1'b0}};
+    end else if (dp_restart) begin
+      ec_half_q    <= {PK_EC_HALF_N{1'b0}};
+      ec_half_wr_q <= {PK_EC_HALF_PTR_W{1'b0}};
+      ec_half_rd_q <= {PK_EC_HALF_PTR_W{1'b0}};
+    end else begin
+      if (tr_cur_valid) begin
+        ec_half_q[ec_half_wr_q] <= tr_cur_half;
+        ec_half_wr_q <= ec_half_wr_q + HALF_PTR_ONE;
+      end
+      if (ec_dec_take) begin
+        ec_half_rd_q <= ec_half_rd_q + HALF_PTR_ONE;
+      end
+    end
+  end
+
+  // DECISIONS FOR THE NEXT TWO SAMPLES
+  // A decision falls on a sample grid point, one cycle before that sample is taken.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ec_sym_new_q       <= 1'b0;
+      ec_sym_new_pos_q   <= 1'b0;
+      ec_sym_new_neg_q   <= 1'b0;
+      ec_sym_new_half_q  <= 1'b0;
+      ec_sym_hold_q      <= 1'b0;
+      ec_sym_hold_pos_q  <= 1'b0;
+      ec_sym_hold_neg_q  <= 1'b0;
+      ec_sym_hold_half_q <= 1'b0;
+    end else if (dp_restart) begin
+      ec_sym_new_q  <= 1'b0;
+      ec_sym_hold_q <= 1'b0;
+    end else begin
+      ec_sym_new_q <= ec_dec_take;
+      if (ec_dec_take) begin
+        ec_sym_new_pos_q  <= ~dec_error[PK_SOFT_W-1] & (|dec_error);
+        ec_sym_new_neg_q  <= dec_error[PK_SOFT_W-1];
+        ec_sym_new_half_q <= ec_dec_half;
+      end
+      if (ec_smp_take) begin
+        ec_sym_hold_q      <= ec_sym_new_q;
+        ec_sym_hold_pos_q  <= ec_sym_new_pos_q;
+        ec_sym_hold_neg_q  <= ec_sym_new_neg_q;
+        ec_sym_hold_half_q <= ec_sym_new_half_q;
+      end
+    end
+  end
+
+  assign ec_sym_avail = ec_sym_new_q | ec_sym_hold_q;
+  assign ec_sym_pos   = ec_sym_new_q ? ec_sym_new_pos_q : ec_sym_hold_pos_q;
+  assign ec_sym_neg   = ec_sym_new_q ? ec_sym_new_neg_q : ec_sym_hold_neg_q;
+  assign ec_sym_fsel  = ec_sym_new_q ? ~ec_sym_new_half_q : ec_sym_hold_half_q;
+  assign ec_sym_fdel  = ec_sym_new_q & ec_sym_new_half_q;
+
+  // FILTERED TRANSMIT LEVELS
+  // Two stages from the level history to the sign, so the symbol entering takes the sign of
+  // the history and the bank of two cycles before.
+  always @(*) begin
+    for (lane = 0; lane < 2 * FGROUPS; lane = lane + 1) begin : filt_group
+      reg [PK_EC_FGRP_W-1:0] acc;
+      reg [PK_EC_FPROD_W-1:0] prod;
+      reg [PK_EC_Q_W-1:0] coarse;
+      integer term;
+      integer lag;
+      integer tap;
+      acc = {PK_EC_FGRP_W{1'b0}};
+      for (term = 0; term < PK_EC_FGRP; term = term + 1) begin
+        lag = (lane % FGROUPS) * PK_EC_FGRP + term;
+        tap = 2 * lag + lane / FGROUPS;
+        coarse = ffe_mask[tap] ? ffe_coef[tap*PK_FFE_CW+PK_EC_Q_LSB+:PK_EC_Q_W] :
+            {PK_EC_Q_W{1'b0}};
+        prod = ec_fprod(coarse, ec_hist_lev[lag]);
+        acc = acc + {{(PK_EC_FGRP_W - PK_EC_FPROD_W) {prod[PK_EC_FPROD_W-1]}}, prod};
+      end
+      ec_fgrp[lane*PK_EC_FGRP_W+:PK_EC_FGRP_W] = acc;
+    end
+
+    ec_filt_even = {PK_EC_FILT_W{1'b0}};
+    ec_filt_odd  = {PK_EC_FILT_W{1'b0}};
+    for (lane = 0; lane < FGROUPS; lane = lane + 1) begin
+      ec_filt_even = ec_filt_even + {{(PK_EC_FILT_W - PK_EC_FGRP_W) {
+          ec_fgrp_q[(lane+1)*PK_EC_FGRP_W-1]}}, ec_fgrp_q[lane*PK_EC_FGRP_W+:PK_EC_FGRP_W]};
+      ec_filt_odd = ec_filt_odd + {{(PK_EC_FILT_W - PK_EC_FGRP_W) {
+          ec_fgrp_q[(FGROUPS+lane+1)*PK_EC_FGRP_W-1]}},
+          ec_fgrp_q[(FGROUPS+lane)*PK_EC_FGRP_W+:PK_EC_FGRP_W]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ec_fgrp_q       <= {(2 * FGROUPS * PK_EC_FGRP_W) {1'b0}};
+      ec_fsign_q      <= 4'b0000;
+      ec_fhist_even_q <= {FHIST_BITS{1'b0}};
+      ec_fhist_odd_q  <= {FHIST_BITS{1'b0}};
+    end else if (dp_restart) begin
+      ec_fgrp_q       <= {(2 * FGROUPS * PK_EC_FGRP_W) {1'b0}};
+      ec_fsign_q      <= 4'b0000;
+      ec_fhist_even_q <= {FHIST_BITS{1'b0}};
+      ec_fhist_odd_q  <= {FHIST_BITS{1'b0}};
+    end else begin
+      ec_fgrp_q  <= ec_fgrp;
+      ec_fsign_q <= {|ec_filt_odd, ec_filt_odd[PK_EC_FILT_W-1], |ec_filt_even,
+                     ec_filt_even[PK_EC_FILT_W-1]};
+      if (ec_tx_take) begin
+        ec_fhist_even_q <= {ec_fhist_even_q[FHIST_BITS-3:0], ec_fsign_q[1:0]};
+        ec_fhist_odd_q  <= {ec_fhist_odd_q[FHIST_BITS-3:0], ec_fsign_q[3:2]};
+      end
+    end
+  end
+
   // NEWEST TERM
   // Formed every cycle, so it is ready for a strobe in any cycle.
   always @(posedge clk or negedge rst_n) begin
@@ -284,23 +519,26 @@ module pk_ec (
   end
 
   // GEAR
-  assign ec_len_sum = {1'b0, cfg_ec[PK_EC_CFG_LEN0_LSB+:PK_EC_CFG_LEN_W]} +
-      {1'b0, cfg_ec[PK_EC_CFG_LEN1_LSB+:PK_EC_CFG_LEN_W]};
-  assign ec_gear_lim0 = {1'b0, cfg_ec[PK_EC_CFG_LEN0_LSB+:PK_EC_CFG_LEN_W], {UNIT_SH{1'b0}}};
+  // EC_ERR_GEAR has the gear fields of EC_CFG.
+  assign ec_gear_cfg = ec_sw_q ? cfg_ec_err_gear : cfg_ec;
+  assign ec_len_sum = {1'b0, ec_gear_cfg[PK_EC_CFG_LEN0_LSB+:PK_EC_CFG_LEN_W]} +
+      {1'b0, ec_gear_cfg[PK_EC_CFG_LEN1_LSB+:PK_EC_CFG_LEN_W]};
+  assign ec_gear_lim0 = {1'b0, ec_gear_cfg[PK_EC_CFG_LEN0_LSB+:PK_EC_CFG_LEN_W], {UNIT_SH{1'b0}}};
   assign ec_gear_lim1 = {ec_len_sum, {UNIT_SH{1'b0}}};
 
   always @(*) begin
     if (ec_gear_cnt_q < ec_gear_lim0) begin
-      ec_gear_shift = cfg_ec[PK_EC_CFG_SH0_LSB+:PK_EC_CFG_SH_W];
+      ec_gear_shift = ec_gear_cfg[PK_EC_CFG_SH0_LSB+:PK_EC_CFG_SH_W];
     end else if (ec_gear_cnt_q < ec_gear_lim1) begin
-      ec_gear_shift = cfg_ec[PK_EC_CFG_SH1_LSB+:PK_EC_CFG_SH_W];
+      ec_gear_shift = ec_gear_cfg[PK_EC_CFG_SH1_LSB+:PK_EC_CFG_SH_W];
     end else begin
-      ec_gear_shift = cfg_ec[PK_EC_CFG_SH2_LSB+:PK_EC_CFG_SH_W];
+      ec_gear_shift = ec_gear_cfg[PK_EC_CFG_SH2_LSB+:PK_EC_CFG_SH_W];
     end
   end
 
   assign ec_gear_step = STEP_TOP >> ec_gear_shift;
   assign ec_adapt = cfg_ec[PK_EC_CFG_ADAPT_EN] & ~cfg_ec[PK_EC_CFG_FREEZE] & ~in_missing;
+  assign ec_upd_take = ec_adapt & (~ec_sw_q | ec_sym_avail);
 
   // SAMPLE STATE AND UPDATE PARAMETERS
   always @(posedge clk or negedge rst_n) begin
@@ -315,16 +553,23 @@ module pk_ec (
       ec_phase_q    <= 1'b0;
       ec_gear_cnt_q <= {PK_EC_GEAR_CNT_W{1'b0}};
       ec_upd_en_q   <= 1'b0;
-    end else if (ec_smp_take) begin
-      ec_phase_q    <= ~ec_phase_q;
-      ec_upd_en_q   <= ec_adapt;
-      ec_upd_pos_q  <= ~ec_res_value[PK_RES_W-1] & (|ec_res_value);
-      ec_upd_neg_q  <= ec_res_value[PK_RES_W-1];
-      ec_upd_step_q <= ec_gear_step;
-      if (!cfg_ec[PK_EC_CFG_ADAPT_EN]) begin
+    end else begin
+      if (ec_smp_take) begin
+        ec_phase_q    <= ~ec_phase_q;
+        ec_upd_en_q   <= ec_upd_take;
+        ec_upd_pos_q  <= ec_sw_q ? ec_sym_pos : ~ec_res_value[PK_RES_W-1] & (|ec_res_value);
+        ec_upd_neg_q  <= ec_sw_q ? ec_sym_neg : ec_res_value[PK_RES_W-1];
+        ec_upd_step_q <= ec_gear_step;
+        if (!cfg_ec[PK_EC_CFG_ADAPT_EN]) begin
+          ec_gear_cnt_q <= {PK_EC_GEAR_CNT_W{1'b0}};
+        end else if (ec_upd_take && ec_gear_cnt_q != GEAR_CNT_MAX) begin
+          ec_gear_cnt_q <= ec_gear_cnt_q + GEAR_CNT_ONE;
+        end
+      end
+
+      // The symbol-error gears start from zero, and a sample is never taken in a decision cycle
+      if (ec_sw_set) begin
         ec_gear_cnt_q <= {PK_EC_GEAR_CNT_W{1'b0}};
-      end else if (ec_adapt && ec_gear_cnt_q != GEAR_CNT_MAX) begin
-        ec_gear_cnt_q <= ec_gear_cnt_q + GEAR_CNT_ONE;
       end
     end
   end
@@ -338,6 +583,13 @@ module pk_ec (
   assign ec_issue_base = {1'b0, ec_issue_step, 2'b00} + {2'b00, ec_issue_step, 1'b0} +
       {{(HIST_IDX_W - 1) {1'b0}}, ec_issue_off};
   assign ec_issue_gear_step = ec_smp_take ? ec_gear_step : ec_upd_step_q;
+  assign ec_issue_src = ec_smp_take ? ec_sw_q : ec_swp_src_q;
+  assign ec_issue_fsel = ec_smp_take ? ec_sym_fsel : ec_swp_fsel_q;
+  assign ec_issue_fdel = ec_smp_take ? ec_sym_fdel : ec_swp_fdel_q;
+
+  // Filtered level j of the update sits one entry deeper than level j, or level with it when
+  // the decision takes the levels one symbol newer.
+  assign ec_issue_fbase = ec_issue_base + (ec_issue_fdel ? {HIST_IDX_W{1'b0}} : FIDX_ONE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,6 +597,9 @@ module pk_ec (
       ec_swp_step_q  <= {PK_EC_STEP_W{1'b0}};
       ec_swp_phase_q <= 1'b0;
       ec_swp_off_q   <= 1'b0;
+      ec_swp_src_q   <= 1'b0;
+      ec_swp_fsel_q  <= 1'b0;
+      ec_swp_fdel_q  <= 1'b0;
     end else if (dp_restart) begin
       ec_swp_act_q  <= 1'b0;
       ec_swp_step_q <= {PK_EC_STEP_W{1'b0}};
@@ -354,6 +609,9 @@ module pk_ec (
       ec_swp_step_q  <= STEP_FIRST;
       ec_swp_phase_q <= ec_phase_q;
       ec_swp_off_q   <= ec_tx_prev_q | ec_tx_take;
+      ec_swp_src_q   <= ec_sw_q;
+      ec_swp_fsel_q  <= ec_sym_fsel;
+      ec_swp_fdel_q  <= ec_sym_fdel;
     end else if (ec_swp_act_q) begin
       ec_swp_act_q  <= ec_swp_step_q != STEP_LAST;
       ec_swp_step_q <= ec_swp_step_q + STEP_FIRST;
@@ -363,10 +621,17 @@ module pk_ec (
 
   // The tap movement is registered with the levels, so the update stage keeps a single add.
   always @(*) begin
-    for (lane = 0; lane < PK_EC_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < PK_EC_LANES; lane = lane + 1) begin : issue_lane
+      reg [1:0] fsign;
+      reg [PK_LEV_W-1:0] regressor;
       ec_lev_idx = ec_issue_base + lane[HIST_IDX_W-1:0];
+      ec_fidx = ec_issue_fbase + lane[HIST_IDX_W-1:0];
+      fsign = ec_issue_fsel ? ec_fhist_odd_q[2*ec_fidx+:2] : ec_fhist_even_q[2*ec_fidx+:2];
+      regressor = !ec_issue_src ? ec_hist_lev[ec_lev_idx] :
+          !fsign[1] ? {PK_LEV_W{1'b0}} : fsign[0] ? LEV_MINUS : LEV_PLUS;
       ec_issue_lev[lane*PK_LEV_W+:PK_LEV_W] = ec_hist_lev[ec_lev_idx];
-      ec_issue_move[lane*MOVE_W+:MOVE_W] = ec_move(ec_hist_lev[ec_lev_idx], ec_issue_gear_step);
+      ec_issue_reg[lane*PK_LEV_W+:PK_LEV_W] = regressor;
+      ec_issue_move[lane*MOVE_W+:MOVE_W] = ec_move(regressor, ec_issue_gear_step);
     end
   end
 
@@ -375,6 +640,7 @@ module pk_ec (
       ec_s1_valid_q <= 1'b0;
       ec_s1_row_q   <= {PK_EC_ROW_W{1'b0}};
       ec_s1_lev_q   <= {(PK_EC_LANES * PK_LEV_W) {1'b0}};
+      ec_s1_reg_q   <= {(PK_EC_LANES * PK_LEV_W) {1'b0}};
       ec_s1_move_q  <= {(PK_EC_LANES * MOVE_W) {1'b0}};
       ec_prev_lev_q <= {PK_LEV_W{1'b0}};
     end else begin
@@ -383,6 +649,7 @@ module pk_ec (
       if (ec_issue) begin
         ec_s1_row_q <= {ec_issue_phase, ec_issue_step};
         ec_s1_lev_q  <= ec_issue_lev;
+        ec_s1_reg_q  <= ec_issue_reg;
         ec_s1_move_q <= ec_issue_move;
       end
     end
@@ -409,7 +676,7 @@ module pk_ec (
       reg [PK_EC_CW-1:0] value;
 
       coef = ec_s1_coef[lane*PK_EC_CW+:PK_EC_CW];
-      level = ec_s1_lev_q[lane*PK_LEV_W+:PK_LEV_W];
+      level = ec_s1_reg_q[lane*PK_LEV_W+:PK_LEV_W];
       level_neg = level[PK_LEV_W-1];
       level_pos = ~level[PK_LEV_W-1] & (|level);
       step_up = ec_upd_en_q & ((ec_upd_pos_q & level_pos) | (ec_upd_neg_q & level_neg));

@@ -20,7 +20,9 @@ module pk_tr (
     tr_sym_num,
     tr_status,
     tr_slip_evt,
-    tr_sat_evt
+    tr_sat_evt,
+    tr_cur_valid,
+    tr_cur_half
 );
 
   `include "pk_defs.vh"
@@ -50,6 +52,8 @@ module pk_tr (
   output wire [PK_REG_W-1:0] tr_status;
   output wire tr_slip_evt;
   output wire tr_sat_evt;
+  output wire tr_cur_valid;  // cursor interpolant emitted, for the echo canceller
+  output wire tr_cur_half;  // its fraction is at least half a sample
 
   localparam integer TR_CNT_W = 6;  // interpolants since restart, saturating above the cursor range
   localparam [TR_CNT_W-1:0] TR_CNT_MAX = {TR_CNT_W{1'b1}};
@@ -253,6 +257,8 @@ module pk_tr (
   assign tr_ip_value = far_value;
   assign tr_ip_num   = far_num;
   assign tr_slip_evt = far_slip;
+  assign tr_cur_valid = tr_emit_cursor;
+  assign tr_cur_half = loop_emit_mu[PK_TR_MU_W-1];
   assign tr_sat_evt  = far_sat | tr_loop_sat_q;
   assign tr_status   = {{(32 - PK_TR_INT_W) {loop_integ[PK_TR_INT_W-1]}}, loop_integ};
 

@@ -30,7 +30,12 @@ module pk_ec_chk (
     input logic [  7:0] ec_pend_idx_q,
     input logic [ 15:0] ec_upd_step_q,
     input logic         ec_upd_en_q,
-    input logic [ 23:0] ec_s1_lev_q,
+    input logic [ 23:0] ec_s1_reg_q,
+    input logic         ec_sw_q,
+    input logic         ec_issue_src,
+    input logic [  6:0] ec_issue_fbase,
+    input logic         ec_sym_new_q,
+    input logic         ec_dec_take,
     input logic [143:0] ec_s1_coef,
     input logic [143:0] ec_s1_new,
     input logic [  7:0] ec_s1_base
@@ -159,7 +164,7 @@ module pk_ec_chk (
 
   a_update_bounds :
   assert property (@(posedge clk) disable iff (!rst_n) ec_s1_write |-> update_in_bounds(
-      ec_s1_coef, ec_s1_new, ec_s1_lev_q, ec_upd_step_q, ec_upd_en_q, ec_land, ec_pend_idx_q,
+      ec_s1_coef, ec_s1_new, ec_s1_reg_q, ec_upd_step_q, ec_upd_en_q, ec_land, ec_pend_idx_q,
       ec_s1_base
   ))
   else begin
@@ -213,6 +218,32 @@ module pk_ec_chk (
     $error("pk_ec_chk: saturated update not counted");
   end
 
+  // ERROR SOURCE
+  a_switch_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(ec_sw_q) |-> $past(dp_restart))
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: error source switched back outside restart");
+  end
+
+  // The deepest filtered level read is entry 97 of 98
+  a_filtered_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ec_issue && ec_issue_src |-> ec_issue_fbase <= 7'd92)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: filtered level read beyond the history");
+  end
+
+  // A decision lies on a sample grid point, so its sample is taken in the next cycle
+  a_decision_on_grid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ec_sym_new_q && !dp_restart |-> ec_smp_take)
+  else begin
+    chk_errors = chk_errors + 1;
+    $error("pk_ec_chk: decision not followed by a sample");
+  end
+
   a_sat_cause :
   assert property (@(posedge clk) disable iff (!rst_n) ec_sat_evt |-> $past(
       ec_s1_valid_q && (ec_swp_sat_q || (|ec_s1_sat))
@@ -255,7 +286,12 @@ bind pk_ec pk_ec_chk u_chk (
     .ec_pend_idx_q(ec_pend_idx_q),
     .ec_upd_step_q(ec_upd_step_q),
     .ec_upd_en_q  (ec_upd_en_q),
-    .ec_s1_lev_q  (ec_s1_lev_q),
+    .ec_s1_reg_q  (ec_s1_reg_q),
+    .ec_sw_q      (ec_sw_q),
+    .ec_issue_src (ec_issue_src),
+    .ec_issue_fbase(ec_issue_fbase),
+    .ec_sym_new_q (ec_sym_new_q),
+    .ec_dec_take  (ec_dec_take),
     .ec_s1_coef   (ec_s1_coef),
     .ec_s1_new    (ec_s1_new),
     .ec_s1_base   (ec_s1_base)
