@@ -18,6 +18,13 @@ module tb_ec;
   localparam int MAX_REPORTS = 30;
   localparam int CONV_SAMPLES = 14000;
   localparam real ERLE_MIN_DB = 20.0;
+  localparam real SYM_GAIN_DB = 6.0;  // the symbol error must beat the residual by this much
+  localparam int FFE_TAPS = 32;
+  localparam int FFE_CW = 18;
+  localparam int SEQ_DATA = 5;
+  localparam int EMIT_LEAD = 6;  // samples from a cursor emission to its decision
+  localparam int PATH_SWITCH = 6400;  // decisions on the residual before the switch
+  localparam int PATH_DECISIONS = 14400;
 
   // CLOCK AND DUT PINS
   logic clk = 1'b0;
@@ -30,6 +37,15 @@ module tb_ec;
   logic tx_valid = 1'b0;
   logic [3:0] tx_level = '0;
   logic [31:0] cfg_ec = '0;
+  logic [31:0] cfg_ec_err = '0;
+  logic [31:0] cfg_ec_err_gear = '0;
+  logic dec_strobe = 1'b0;
+  logic [11:0] dec_error = '0;
+  logic [2:0] seq_state = '0;
+  logic [FFE_TAPS*FFE_CW-1:0] ffe_coef = '0;
+  logic [FFE_TAPS-1:0] ffe_mask = '0;
+  logic tr_cur_valid = 1'b0;
+  logic tr_cur_half = 1'b0;
   logic regs_ec_rd = 1'b0;
   logic regs_ec_wr = 1'b0;
   logic [7:0] regs_ec_idx = '0;
@@ -53,8 +69,15 @@ module tb_ec;
       .tx_valid     (tx_valid),
       .tx_level     (tx_level),
       .cfg_ec       (cfg_ec),
-      .cfg_ec_err   (32'd0),
-      .cfg_ec_err_gear(32'd0),
+      .cfg_ec_err   (cfg_ec_err),
+      .cfg_ec_err_gear(cfg_ec_err_gear),
+      .dec_strobe   (dec_strobe),
+      .dec_error    (dec_error),
+      .seq_state    (seq_state),
+      .ffe_coef     (ffe_coef),
+      .ffe_mask     (ffe_mask),
+      .tr_cur_valid (tr_cur_valid),
+      .tr_cur_half  (tr_cur_half),
       .regs_ec_rd   (regs_ec_rd),
       .regs_ec_wr   (regs_ec_wr),
       .regs_ec_idx  (regs_ec_idx),
@@ -83,7 +106,16 @@ module tb_ec;
   longint n_restarts = 0;
   longint n_resets = 0;
   longint n_updates = 0;
+  longint n_switches = 0;
+  longint n_sym_updates = 0;
+  longint n_sym_new = 0;
+  longint n_sym_hold = 0;
+  longint n_sym_none = 0;
+  longint n_slips = 0;
+  longint n_decisions = 0;
   real erle_db = 0.0;
+  real erle_sym_db = 0.0;
+  real erle_raw_db = 0.0;
   real echo_rms_final = 0.0;
   real echo_rms = 0.0;
 
@@ -147,6 +179,16 @@ module tb_ec;
   int sw_step;
   int sw_im;
   bit sw_sat;
+  int sw_g[TAPS];  // regressor of the sweep
+  bit m_sw;  // symbol-error source in force
+  int m_sw_cnt;
+  int m_half_q[$];
+  int m_dec_dir[longint];  // decisions by cycle: error sign and cursor fraction
+  int m_dec_half[longint];
+  longint m_prev_take;
+  int m_fl[2][$];  // filtered levels F_0(i), F_1(i) by symbol index
+  logic [FFE_TAPS*FFE_CW-1:0] m_coef_hist[3];  // bank of this cycle and the two before
+  logic [FFE_TAPS-1:0] m_mask_hist[3];
   bit exp_valid;
   int exp_resid;
   bit sat_due[longint];
@@ -182,6 +224,29 @@ module tb_ec;
   bit restart_cmd;
   bit reset_cmd;
   logic [31:0] cfg_cmd;
+  logic [31:0] cfg_err_cmd;
+  logic [31:0] cfg_err_gear_cmd;
+  bit dec_on;  // decisions on sample grid points, with their cursor emissions
+  bit half_on;  // cursor fractions at or above one half occur
+  int slip_pct;
+  int zero_err_pct;
+  int seq_cmd;
+  int plan_last;
+  int plan_calm;
+  int emit_s[$];
+  int emit_half[$];
+  int dec_s[$];
+  int dec_half[$];
+  bit path_on;  // decisions carry the residual echo through an FFE of the testbench
+  real path_c[FFE_TAPS];
+  real path_gain;
+  real resid_echo[$];  // residual echo of every sample since restart, by sample number
+  real full_echo[$];  // echo of every sample since restart
+  int path_count;  // decisions since the path test began
+  real path_res_pow;
+  real path_echo_pow;
+  real path_raw_res_pow;
+  real path_raw_echo_pow;
 
   // APB OPERATIONS, one at a time, access phase at or after "at"
   typedef struct {
@@ -209,6 +274,14 @@ module tb_ec;
   function automatic void model_clear_datapath();
     m_tx_cyc.delete();
     m_tx_lev.delete();
+    m_sw = 1'b0;
+    m_sw_cnt = 0;
+    m_half_q.delete();
+    m_dec_dir.delete();
+    m_dec_half.delete();
+    m_prev_take = -100;
+    m_fl[0].delete();
+    m_fl[1].delete();
     m_tx_seen = 1'b0;
     m_smp_count = 0;
     m_v_ok[0] = 1'b0;
@@ -227,15 +300,44 @@ module tb_ec;
   endfunction
 
   function automatic int gear_shift();
-    int len0 = int'(cfg_ec[23:16]);
-    int len1 = int'(cfg_ec[31:24]);
-    if (m_gcnt < GEAR_UNIT * len0) return int'(cfg_ec[7:4]);
-    if (m_gcnt < GEAR_UNIT * (len0 + len1)) return int'(cfg_ec[11:8]);
-    return int'(cfg_ec[15:12]);
+    logic [31:0] g = m_sw ? cfg_ec_err_gear : cfg_ec;
+    int len0 = int'(g[23:16]);
+    int len1 = int'(g[31:24]);
+    if (m_gcnt < GEAR_UNIT * len0) return int'(g[7:4]);
+    if (m_gcnt < GEAR_UNIT * (len0 + len1)) return int'(g[11:8]);
+    return int'(g[15:12]);
+  endfunction
+
+  // Filtered level of symbol i through the FFE taps of one parity, from a bank and mask
+  function automatic int filtered(int parity, int i, logic [FFE_TAPS*FFE_CW-1:0] coef,
+                                  logic [FFE_TAPS-1:0] mask);
+    int total = 0;
+    for (int l = 0; l < 16; l++) begin
+      int tap = 2 * l + parity;
+      logic signed [FFE_CW-1:0] c = coef[tap*FFE_CW+:FFE_CW];
+      int q = mask[tap] ? (int'(c) >>> 11) : 0;
+      total += q * m_level(i - l);
+    end
+    return total;
+  endfunction
+
+  function automatic int f_sign(int parity, int i);
+    if (i < 0 || i >= m_fl[parity].size()) return 0;
+    return sgn(m_fl[parity][i]);
   endfunction
 
   // MODEL OF ONE CYCLE, ending with its clock edge
   function automatic void model_edge(longint y);
+    m_coef_hist[2] = m_coef_hist[1];
+    m_coef_hist[1] = m_coef_hist[0];
+    m_coef_hist[0] = ffe_coef;
+    m_mask_hist[2] = m_mask_hist[1];
+    m_mask_hist[1] = m_mask_hist[0];
+    m_mask_hist[0] = ffe_mask;
+    model_cycle(y);
+  endfunction
+
+  function automatic void model_cycle(longint y);
     bit pend_y;
     int pend_idx_y;
     int pend_data_y;
@@ -281,7 +383,7 @@ module tb_ec;
         for (int k = 0; k < LANES; k++) begin
           int j = LANES * q + k;
           int idx = TAPS * sw_p + j;
-          longint sum = longint'(m_h[idx]) + sw_dir * m_level(sw_im - j) * sw_step;
+          longint sum = longint'(m_h[idx]) + sw_dir * sw_g[j] * sw_step;
           if (sum > COEF_MAX || sum < COEF_MIN) sw_sat = 1'b1;
           m_h[idx] = sat_coef(sum);
         end
@@ -329,16 +431,50 @@ module tb_ec;
         next_resid = r;
         adapt = cfg_ec[0] && !cfg_ec[1] && !in_missing;
         shift = gear_shift();
+        sw_dir = sgn(r);
+        for (int j = 0; j < TAPS; j++) sw_g[j] = m_level(im - j);
+        if (m_sw) begin
+          // the decision on this sample's grid point, else on the previous sample's
+          longint grid = y - 1;
+          int half;
+          int dir;
+          int parity;
+          int delta;
+          bit found = 1'b0;
+          if (m_dec_dir.exists(grid)) begin
+            dir = m_dec_dir[grid];
+            half = m_dec_half[grid];
+            parity = 1 - half;
+            delta = half;
+            found = 1'b1;
+            n_sym_new++;
+          end else if (m_prev_take == y - ADC_PERIOD && m_dec_dir.exists(m_prev_take - 1)) begin
+            dir = m_dec_dir[m_prev_take-1];
+            half = m_dec_half[m_prev_take-1];
+            parity = half;
+            delta = 0;
+            found = 1'b1;
+            n_sym_hold++;
+          end else begin
+            n_sym_none++;
+          end
+          adapt = adapt && found;
+          if (found) begin
+            sw_dir = dir;
+            for (int j = 0; j < TAPS; j++) sw_g[j] = f_sign(parity, im - 2 + delta - j);
+            if (adapt) n_sym_updates++;
+          end
+        end
         if (!cfg_ec[0]) m_gcnt = 0;
         else if (adapt && m_gcnt < GEAR_CNT_MAX) m_gcnt++;
         sw_on = 1'b1;
         sw_in = y;
         sw_p = p;
-        sw_dir = sgn(r);
         sw_upd = adapt;
         sw_step = 1 << (15 - shift);
         sw_im = im;
         sw_sat = rsat;
+        m_prev_take = y;
         m_smp_count++;
         if (measure_on && st_clean.exists(y)) begin
           real echo_left = real'(r) / 16384.0 - st_clean[y];
@@ -352,8 +488,33 @@ module tb_ec;
         end
       end
 
-      // transmit symbol
+      // cursor fraction and decision
+      if (tr_cur_valid) m_half_q.push_back(int'(tr_cur_half));
+      if (dec_strobe) begin
+        int half = (m_half_q.size() > 0) ? m_half_q.pop_front() : 0;
+        int state = int'(seq_state);
+        int stt = int'(cfg_ec_err[2:0]);
+        int after = int'(cfg_ec_err[15:8]);
+        m_dec_dir[y] = sgn(longint'($signed(dec_error)));
+        m_dec_half[y] = half;
+        n_decisions++;
+        if (!m_sw && stt != 0 && state >= stt && state <= SEQ_DATA) begin
+          m_sw_cnt++;
+          if (m_sw_cnt >= 64 * after) begin
+            m_sw = 1'b1;
+            m_gcnt = 0;
+            n_switches++;
+          end
+        end
+      end
+
+      // transmit symbol, with the filtered levels of the one before
       if (tx_valid) begin
+        if (m_tx_lev.size() > 0) begin
+          int i = m_tx_lev.size() - 1;
+          m_fl[0].push_back(filtered(0, i, m_coef_hist[2], m_mask_hist[2]));
+          m_fl[1].push_back(filtered(1, i, m_coef_hist[2], m_mask_hist[2]));
+        end
         m_tx_cyc.push_back(y);
         m_tx_lev.push_back(int'($signed(tx_level)));
         m_tx_seen = 1'b1;
@@ -385,6 +546,11 @@ module tb_ec;
       pass();
       if (exp_valid) begin
         n_resid++;
+        if (streams_on) begin
+          resid_echo.push_back(st_clean.exists(y - 1) ?
+                               real'($signed(ec_resid)) / 16384.0 - st_clean[y-1] : 0.0);
+          full_echo.push_back(st_echo.exists(y - 1) ? st_echo[y-1] : 0.0);
+        end
         if ($signed(ec_resid) !== exp_resid)
           fail($sformatf("residual %0d, model %0d", $signed(ec_resid), exp_resid));
         else pass();
@@ -434,15 +600,91 @@ module tb_ec;
     adc_next = y + 2 + $urandom_range(39, 0);
     tx_next = y + 2 + $urandom_range(39, 0);
     st_smp_count = 0;
+    plan_last = EMIT_LEAD;
+    plan_calm = 0;
+    emit_s.delete();
+    emit_half.delete();
+    dec_s.delete();
+    dec_half.delete();
+    resid_echo.delete();
+    full_echo.delete();
+  endfunction
+
+  // Decisions every second sample, one or three apart at a slip, never two slips close together
+  function automatic void plan_decisions();
+    while (plan_last < st_smp_count + EMIT_LEAD + 4) begin
+      int gap = 2;
+      if (plan_calm == 0 && $urandom_range(99, 0) < slip_pct) begin
+        gap = ($urandom_range(1, 0) != 0) ? 1 : 3;
+        plan_calm = 8;
+        n_slips++;
+      end else if (plan_calm > 0) begin
+        plan_calm--;
+      end
+      plan_last += gap;
+      dec_s.push_back(plan_last);
+      emit_s.push_back(plan_last - EMIT_LEAD);
+      emit_half.push_back(half_on ? int'($urandom_range(1, 0)) : 0);
+      dec_half.push_back(emit_half[$]);
+    end
   endfunction
 
   function automatic void drive_streams(longint y);
-    in_valid   = 1'b0;
-    in_missing = 1'b0;
-    in_sample  = '0;
-    tx_valid   = 1'b0;
-    tx_level   = '0;
+    in_valid     = 1'b0;
+    in_missing   = 1'b0;
+    in_sample    = '0;
+    tx_valid     = 1'b0;
+    tx_level     = '0;
+    dec_strobe   = 1'b0;
+    tr_cur_valid = 1'b0;
+    tr_cur_half  = 1'b0;
+    seq_state    = 3'(seq_cmd);
+    if (!path_on && $urandom_range(63, 0) == 0) begin
+      for (int j = 0; j < FFE_TAPS; j++)
+        ffe_coef[j*FFE_CW+:FFE_CW] = FFE_CW'($urandom_range(262143, 0));
+      ffe_mask = ($urandom_range(3, 0) == 0) ? 32'($urandom) : '1;
+    end
     if (!streams_on) return;
+
+    if (dec_on && y == adc_next - 1 && dec_s.size() > 0 && dec_s[0] == st_smp_count) begin
+      int half = dec_half.pop_front();
+      void'(dec_s.pop_front());
+      dec_strobe = 1'b1;
+      dec_error = ($urandom_range(99, 0) < zero_err_pct) ? 12'd0 : 12'($urandom);
+      if (path_on) begin
+        // FFE tap j takes the sample j before the one nearest the newest interpolant
+        int top = st_smp_count - 3 + half;
+        real e = 0.0;
+        real e_full = 0.0;
+        int code;
+        for (int j = 0; j < FFE_TAPS; j++) begin
+          if (top - j >= 0 && top - j < resid_echo.size()) begin
+            e += path_c[j] * resid_echo[top-j];
+            e_full += path_c[j] * full_echo[top-j];
+          end
+        end
+        path_count++;
+        if (path_count > PATH_DECISIONS - 1000) begin
+          path_res_pow += e * e;
+          path_echo_pow += e_full * e_full;
+        end else if (path_count > PATH_SWITCH - 1000 && path_count <= PATH_SWITCH) begin
+          path_raw_res_pow += e * e;
+          path_raw_echo_pow += e_full * e_full;
+        end
+        code = int'($floor(256.0 * (path_gain * e + 0.02 * rand_unit()) + 0.5));
+        if (code > 2047) code = 2047;
+        if (code < -2048) code = -2048;
+        dec_error = 12'(code);
+      end
+    end
+    if (dec_on && y == adc_next) begin
+      plan_decisions();
+      if (emit_s.size() > 0 && emit_s[0] == st_smp_count) begin
+        void'(emit_s.pop_front());
+        tr_cur_valid = 1'b1;
+        tr_cur_half  = 1'(emit_half.pop_front());
+      end
+    end
 
     if (y == tx_next) begin
       int level = ($urandom_range(99, 0) < missing_sym_pct) ? 0 : rand_level();
@@ -536,12 +778,23 @@ module tb_ec;
     rst_n = !reset_cmd;
     dp_restart = restart_cmd;
     cfg_ec = cfg_cmd;
+    cfg_ec_err = cfg_err_cmd;
+    cfg_ec_err_gear = cfg_err_gear_cmd;
     if (!rst_n) begin
       apb_access = 1'b0;
     end
     // strobes stop after the first restart cycle and come back on a new grid
     if ((restart_prev && dp_restart) || !rst_n) begin
       streams_arm(y);
+    end
+
+    // Timing recovery restarts with the canceller, so no decision outlives its cursor emission
+    if (dp_restart) begin
+      plan_last = st_smp_count + EMIT_LEAD;
+      emit_s.delete();
+      emit_half.delete();
+      dec_s.delete();
+      dec_half.delete();
     end
     drive_streams(y);
     drive_apb(y);
@@ -614,6 +867,13 @@ module tb_ec;
     restart_cmd = 1'b1;
     reset_cmd = 1'b1;
     cfg_cmd = '0;
+    cfg_err_cmd = '0;
+    cfg_err_gear_cmd = '0;
+    dec_on = 1'b0;
+    half_on = 1'b0;
+    slip_pct = 0;
+    zero_err_pct = 10;
+    seq_cmd = 1;
     streams_on = 1'b0;
     missing_smp_pct = 1;
     missing_sym_pct = 1;
@@ -778,6 +1038,113 @@ module tb_ec;
       run($urandom_range(200, 40));
     end
 
+    // SYMBOL-ERROR SOURCE: SWITCH, SLIPS, CURSOR FRACTIONS AND GEARS
+    do_reset(2);
+    restart_cmd = 1'b1;
+    run(3);
+    cfg_cmd = ec_cfg(1'b1, 1'b0, 2, 5, 9, 1, 3);
+    cfg_err_cmd = 32'h0000_0102;  // BLIND, after 64 decisions
+    cfg_err_gear_cmd = ec_cfg(1'b0, 1'b0, 3, 6, 8, 1, 1);
+    dec_on = 1'b1;
+    half_on = 1'b1;
+    slip_pct = 6;
+    seq_cmd = 1;
+    restart_cmd = 1'b0;
+    n_restarts++;
+    run(3000);
+    if (m_sw) fail("switch in AGC with STATE = BLIND");
+    seq_cmd = 2;
+    run(64 * 2 * ADC_PERIOD - 200);
+    if (m_sw) fail("switch before 64 decisions");
+    run(600);
+    if (!m_sw) fail("no switch after 64 decisions in BLIND");
+    run(5000);
+    for (int i = 0; i < 24; i++) begin
+      bit en = $urandom_range(7, 0) != 0;
+      bit freeze = $urandom_range(5, 0) == 0;
+      cfg_cmd = ec_cfg(en, freeze, 2, 5, 9, 1, 3);
+      cfg_err_gear_cmd = ec_cfg(1'b0, 1'b0, $urandom_range(15, 0), $urandom_range(15, 0),
+                                $urandom_range(15, 0), $urandom_range(2, 0), $urandom_range(2, 0));
+      seq_cmd = $urandom_range(6, 0);
+      run($urandom_range(600, 20));
+    end
+    missing_smp_pct = 20;
+    missing_sym_pct = 20;
+    run(2000);
+    missing_smp_pct = 1;
+    missing_sym_pct = 1;
+    cfg_cmd = ec_cfg(1'b1, 1'b0, 2, 5, 9, 1, 3);
+    for (int i = 0; i < 12; i++) begin
+      // restart clears the switch, which then comes back from the state and count in force
+      int after = $urandom_range(2, 0);
+      int stt = (i == 3) ? 0 : (i == 7) ? 6 : $urandom_range(3, 1);
+      cfg_err_cmd = {16'd0, 8'(after), 5'd0, 3'(stt)};
+      seq_cmd = $urandom_range(5, 3);
+      do_restart($urandom_range(3, 1));
+      run($urandom_range(5000, 300));
+      if (stt == 0 && m_sw) fail("switch with STATE = 0");
+    end
+    cfg_err_cmd = '0;
+    dec_on = 1'b0;
+    do_restart(2);
+    run(200);
+
+    // CONVERGENCE ON THE SYMBOL ERROR AFTER THE RESIDUAL
+    // The far end talks throughout. The error is the residual echo through a long-line FFE of
+    // alternating taps, so only a regressor aligned with that path pulls the taps further.
+    do_reset(2);
+    restart_cmd = 1'b1;
+    run(3);
+    foreach (path_c[j]) path_c[j] = 0.0;
+    path_c[4] = 0.12;
+    path_c[5] = -0.3;
+    path_c[6] = 1.0;
+    path_c[7] = -0.62;
+    path_c[8] = 0.35;
+    path_c[9] = -0.18;
+    path_c[10] = 0.08;
+    for (int j = 0; j < FFE_TAPS; j++)
+      ffe_coef[j*FFE_CW+:FFE_CW] = FFE_CW'($rtoi($floor(path_c[j] * 32768.0 + 0.5)));
+    ffe_mask = '1;
+    path_gain = 20.0;
+    path_on = 1'b1;
+    fe_amp = 0.03;
+    echo_gain = 0.5;  // no clipping, which no canceller removes
+    cfg_cmd = ec_cfg(1'b1, 1'b0, 2, 5, 9, 1, 3);
+    cfg_err_cmd = {16'd0, 8'(PATH_SWITCH / 64), 8'd1};  // counted from AGC
+    cfg_err_gear_cmd = ec_cfg(1'b0, 1'b0, 8, 10, 12, 2, 14);
+    seq_cmd = 1;
+    dec_on = 1'b1;
+    half_on = 1'b1;
+    slip_pct = 4;
+    zero_err_pct = 0;
+    streams_on = 1'b1;
+    path_count = 0;
+    path_res_pow = 0.0;
+    path_echo_pow = 0.0;
+    path_raw_res_pow = 0.0;
+    path_raw_echo_pow = 0.0;
+    restart_cmd = 1'b0;
+    n_restarts++;
+    while (path_count < PATH_DECISIONS) tick();
+    path_on = 1'b0;
+    if (!m_sw) fail("no switch for the convergence on the symbol error");
+    if (path_res_pow > 0.0) erle_sym_db = 10.0 * $log10(path_echo_pow / path_res_pow);
+    if (path_raw_res_pow > 0.0)
+      erle_raw_db = 10.0 * $log10(path_raw_echo_pow / path_raw_res_pow);
+    if (erle_sym_db < erle_raw_db + SYM_GAIN_DB)
+      fail($sformatf("echo at the slicer reduced by %.1f dB on the symbol error, %.1f dB before",
+                     erle_sym_db, erle_raw_db));
+    else pass();
+    fe_amp = 0.01;
+    echo_gain = 1.0;
+    cfg_err_cmd = '0;
+    dec_on = 1'b0;
+    half_on = 1'b0;
+    zero_err_pct = 10;
+    do_restart(2);
+    run(200);
+
     // RESET IN MID-TRAFFIC, ACCESS IN THE FIRST CYCLE AFTER
     for (int i = 0; i < 8; i++) begin
       int len = $urandom_range(3, 1);
@@ -804,14 +1171,23 @@ module tb_ec;
         n_updates, n_same_edge, n_sat, n_cut_sat);
     $display("missing samples %0d, missing symbols %0d, restarts %0d, resets %0d", n_missing_smp,
              n_missing_sym, n_restarts, n_resets);
+    $display(
+        "decisions %0d, switches %0d, slips %0d, symbol updates %0d, from the sample's decision %0d, from the previous one %0d, without one %0d",
+        n_decisions, n_switches, n_slips, n_sym_updates, n_sym_new, n_sym_hold, n_sym_none);
     $display("echo of %.3f rms reduced by %.1f dB after %0d samples, residual echo %.4f rms",
              echo_rms, erle_db, CONV_SAMPLES, echo_rms_final);
+    $display(
+        "echo at the slicer reduced by %.1f dB on the residual after %0d decisions, %.1f dB on the symbol error after %0d more",
+        erle_raw_db, PATH_SWITCH, erle_sym_db, PATH_DECISIONS - PATH_SWITCH);
     if (u_dut.u_chk.chk_errors != 0) begin
       n_fail += u_dut.u_chk.chk_errors;
       $display("checker errors %0d", u_dut.u_chk.chk_errors);
     end
     if (n_same_edge == 0) fail("no write landed with the update of its tap");
     if (n_cut_sat == 0) fail("no saturation count cut short by restart");
+    if (n_switches < 2) fail("the error source switched fewer than twice");
+    if (n_sym_new == 0 || n_sym_hold == 0 || n_sym_none == 0)
+      fail("a choice of decision for a sample was never made");
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_ec failed");
     $finish;
