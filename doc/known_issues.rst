@@ -20,12 +20,11 @@ because the loop pulls in too slowly at 200 ppm:
   (decision 451 on 0_1_1) while the loop integrator has reached only about
   -40 ppm, and the integrator then moves with a time constant of about 512
   decisions (KP 10, KI 19), so it stands at -64.7 ppm when the test checks it.
-  The test follows the start-up of "Loop and adaptation" (KI of 31 until SYNC,
-  then 19, and no FFE update before TRAIN), but the rule there that the loop
-  holds the far end's frequency by the end of SYNC cannot be met with it,
-  because SYNC lasts about 31 decisions (at most about 270). Once the FFE
-  adapts it absorbs part of the phase error, and the integrator moves only
-  with what is left. A KI of 17 made tr_slip fail, and holding the FFE fixed
+  The test follows the former start-up (KI of 31 until SYNC, then 19, and no
+  FFE update before TRAIN), with which the loop cannot hold the far end's
+  frequency by the end of SYNC, because SYNC lasts about 31 decisions (at
+  most about 270). Once the FFE adapts it absorbs part of the phase error, and
+  the integrator moves only with what is left. A KI of 17 made tr_slip fail, and holding the FFE fixed
   until DATA took the integrator to -186 ppm but lost lock at decision 2,392.
   The loop start-up needs a faster acquisition gear or a longer frequency
   phase before TRAIN.
