@@ -24,10 +24,9 @@ because the loop pulls in too slowly at 200 ppm:
   FFE update before TRAIN), with which the loop cannot hold the far end's
   frequency by the end of SYNC, because SYNC lasts about 31 decisions (at
   most about 270). Once the FFE adapts it absorbs part of the phase error, and
-  the integrator moves only with what is left. A KI of 17 made tr_slip fail, and holding the FFE fixed
-  until DATA took the integrator to -186 ppm but lost lock at decision 2,392.
-  The loop start-up needs a faster acquisition gear or a longer frequency
-  phase before TRAIN.
+  the integrator moves only with what is left. A KI of 17 made tr_slip fail,
+  and holding the FFE fixed until DATA took the integrator to -186 ppm but
+  lost lock at decision 2,392.
 * tr_cursor_slips (0_1_1 and 1_1_1). At -200 ppm the phase error grows to
   about 0.15 sample while the integrator crawls, and lock drops (cycle 34,948
   on 1_1_1). With cursor 0 the link does not get past SYNC.
