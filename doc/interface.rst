@@ -1016,8 +1016,7 @@ its span. A held c_K or a held b1 does not change this.
 rho_k is the same detector on a fixed reference path, the cursor interpolant
 with a tap weight of one, so it does not depend on the equalizer. Its mean is
 proportional to h(T) - h(-T) of the line's own response around the cursor
-interpolant, which is zero at one sampling phase of each channel and changes
-sign there. Added with a small gain it anchors the phase to the line over the
+interpolant, which changes sign near the peak of the line's pulse. Added with a small gain it anchors the phase to the line over the
 long term, while tau_k keeps the fast response. At equilibrium the mean of
 theta is zero, adaptation keeps the mean of tau near zero, and the phase sits
 where rho has zero mean. The FFE, c_K included, the whole DFE, the tail gains
