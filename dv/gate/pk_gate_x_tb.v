@@ -36,6 +36,7 @@ module pk_gate_x_tb;
   pk_dfe_top u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
+      .test_mode (1'b0),
       .adc_strobe(adc_strobe),
       .adc_sample(adc_sample),
       .tx_strobe (tx_strobe),
