@@ -742,15 +742,19 @@ Error source switch
 ^^^^^^^^^^^^^^^^^^^
 
 EC_ERR.STATE names the sequencer state from which decisions count towards the
-switch, and EC_ERR.AFTER how many of them, in units of 64. A decision counts
-when the sequencer state in its dec_strobe cycle has a code from STATE to 5
-(DATA). This is the state that set the mode of the symbol, unless a budget ran
-out since. The switch happens at the end of the dec_strobe cycle of the
-decision that brings the count to 64 AFTER, or of the first counting decision
-when AFTER = 0. From then until restart or reset the symbol-error source is in
-force. STATE = 0 keeps the residual source for good, which is the reset value.
-Each decision is counted under EC_ERR as it stands in its dec_strobe cycle, so
-a write with its access phase before that cycle applies to it.
+switch, and EC_ERR.AFTER how many of them, in units of 64. With STATE = 0 no
+decision counts and the residual source stays in force, which is the reset
+value. With STATE from 1 to 5 a decision counts when the sequencer state in its
+dec_strobe cycle has a code from STATE to 5 (DATA). This is the state that set
+the mode of the symbol, unless a budget ran out since. The count is 14 bits
+wide and never wraps, because it stops at the switch and 64 AFTER is at most
+16,320. The switch happens at the end of the dec_strobe cycle of the first
+counting decision at which the count, with that decision included, is at least
+64 AFTER. A write that lowers AFTER below the count, or that sets STATE from 0
+during DATA, therefore switches at the next counting decision. From the switch
+until restart or reset the symbol-error source is in force. Each decision is
+counted under EC_ERR as it stands in its dec_strobe cycle, so a write with its
+access phase before that cycle applies to it.
 
 We use STATE = 2 (BLIND) and AFTER = 16, so the canceller changes source 1,024
 decisions into the blind start, once the AGC has settled and the two-level
