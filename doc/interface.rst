@@ -818,9 +818,10 @@ basepoint, up to 17 symbols, and its effect on the slicer is seen only in
 later decisions. That delay cuts the loop gain at which the update stays
 stable to about 0.09 of the undelayed value, so gear 0 of EC_ERR_GEAR starts
 four shifts (a factor of 16) below the step an undelayed loop could take. In a
-float64 run of 16,000 symbols on ch33 at mu = 0.4 (see "Design basis"), gear
-shifts of 4, 6 and 8 ended at a slicer misadjustment of -21.8 dB, and -20.9 dB
-with the full delay, while 8, 10 and 12 ended at -46.9 and -47.1 dB.
+float64 run of 16,000 symbols on ch33 at mu = 0.4 (PAM-8 data from symbol
+12,000, otherwise as in "Design basis"), gear shifts of 4, 6 and 8 ended at a
+slicer misadjustment of -20.0 dB, and -20.4 dB with the full delay, while 8,
+10 and 12 ended at -44.9 and -44.6 dB.
 
 We use EC_ERR_GEAR = 0x0E02_CA80: SH0 8 for 2,048 updated samples (1,024
 symbols), SH1 10 up to 16,384, then SH2 12.
@@ -849,16 +850,16 @@ Design basis
 
 The float64 model ``dv/python/pk_float_echo.py`` (``make float_echo``) runs the
 canceller on the echo channels with the strongest FFE boost (ch33 and ch17,
-30.4 and 28.6 dB of loss at half the symbol rate), with the echo 9 dB above
-the far-end signal as in ec_converge, AWGN of
-0.002 and the far end talking from the first symbol: two-level decisions for
-3,000 symbols, the two-level PRBS until symbol 20,000, then PAM-8 data. The
-equalizer is the MMSE FFE, DFE and tail bank of each interpolator fraction,
-the timing is ideal, and the residual source uses shifts 6, 8 and 10 until the
-switch at symbol 2,048. We measure the misadjustment at the slicer: the power
-of the residual echo through the interpolator and the FFE over that of the
-whole echo through the same path. The hand-over needs -30 dB. The switch is at
-symbol 2,048 and the symbol-error gears are those above.
+30.4 and 28.6 dB of loss at half the symbol rate) and on ch27 of ec_converge,
+with the echo 9 dB above the far-end signal as in ec_converge, AWGN of 0.002
+and the far end talking from the first symbol: two-level decisions for 3,000
+symbols, the two-level PRBS until symbol 20,000, then PAM-8 data. The equalizer
+is the MMSE FFE, DFE and tail bank of each interpolator fraction, the timing is
+ideal, and the residual source uses shifts 6, 8 and 10 until the switch at
+symbol 2,048. The symbol-error gears are those above. We measure the
+misadjustment at the slicer: the power of the residual echo through the
+interpolator and the FFE over that of the whole echo through the same path.
+The hand-over needs -30 dB.
 
 .. list-table::
    :header-rows: 1
@@ -870,39 +871,53 @@ symbol 2,048 and the symbol-error gears are those above.
      - MSE at symbol 30,000
    * - ch33
      - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
-     - -43.0 to -43.4 dB
-     - -46.4 to -47.0 dB
+     - -42.7 to -43.4 dB
+     - -46.5 to -47.0 dB
      - -25.6 to -26.3 dB
    * - ch33
      - +200 ppm, -200 ppm
-     - -42.4, -42.6 dB
-     - -45.9, -44.3 dB
-     - -25.4, -24.6 dB
+     - -42.2, -42.1 dB
+     - -46.1, -44.4 dB
+     - -25.4, -24.7 dB
    * - ch17
      - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
-     - -44.3 to -45.1 dB
-     - -50.9 to -51.7 dB
-     - -26.3 to -27.2 dB
+     - -44.0 to -44.9 dB
+     - -51.1 to -51.8 dB
+     - -26.0 to -27.0 dB
    * - ch17
      - +200 ppm, -200 ppm
-     - -44.4, -43.6 dB
-     - -50.2, -47.4 dB
-     - -26.4, -24.5 dB
+     - -44.0, -43.4 dB
+     - -50.2, -46.8 dB
+     - -26.2, -24.1 dB
+   * - ch27
+     - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
+     - -44.4 to -45.7 dB
+     - -52.1 to -53.0 dB
+     - -32.8 to -34.7 dB
+   * - ch27
+     - +200 ppm, -200 ppm
+     - -43.3, -38.9 dB
+     - -44.1, -42.9 dB
+     - -30.6, -31.0 dB
 
-Every run is below -30 dB by symbol 9,000, 7,000 symbols after the switch. The
-coefficient misadjustment stays between -22.5 and -25.8 dB, near where the
-residual source left it, because the part of the echo that the FFE does not
-pass to the slicer is invisible to the symbol error. The model applies the
-update of symbol k to both phases at sample d_k, up to two samples before the
-block does. On ch33 at mu = 0.5 it was run again with the update a further 27
-samples late (the 17 symbols of K = 31). It ended at -46.6 dB, and at -46.1
-and -44.2 dB at +200 and -200 ppm, as without the added delay.
+Every run is below -30 dB by symbol 9,000, 7,000 symbols after the switch, and
+stays there. The worst value after symbol 9,000 in the reports every 4,000
+symbols is -34.2 dB (ch27 at -200 ppm). The coefficient misadjustment stays
+between -19.6 and -25.4 dB, near where the residual source left it, because the
+part of the echo that the FFE does not pass to the slicer is invisible to the
+symbol error. The model applies the update of symbol k to both phases at
+sample d_k, up to two samples before the block does. On ch33 at mu = 0.5 it
+was run again with the update a further 27 samples late (the 17 symbols of
+K = 31). It ended at -46.6 dB, and at -46.1 and -44.2 dB at +200 and -200 ppm,
+as without the added delay.
 
 The same runs with the regressor signs taken from the path weight of the two
 samples around the cursor (interpolator weights times FFE taps K - 2 to
-K + 2) end at a slicer misadjustment of +1.7 to +9.4 dB for mu up to 0.8 and
-at both offsets, and near -15 to -19 dB at mu = 0.95. Fixed per-phase signs
-end between -19.0 and +7.2 dB on ch33.
+K + 2) end at a slicer misadjustment of +1.7 to +9.4 dB on ch33 and ch17 for
+mu up to 0.8 and at both offsets, near -15 to -19 dB at mu = 0.95, and between
+-19.1 and -22.6 dB on ch27 for mu up to 0.4 and at +200 ppm. Fixed per-phase
+signs end between -19.0 and +7.2 dB on ch33 and between -19.9 and -31.4 dB on
+ch27.
 
 Coefficient access
 ^^^^^^^^^^^^^^^^^^

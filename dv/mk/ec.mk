@@ -37,10 +37,13 @@ test_ec: $(EC_BUILD)/Vtb_ec $(EC_BUILD)/Vtb_ec_top
 	  || { echo "test_ec: window through the APB slave FAILED"; exit 1; }; \
 	[ "$${status:-0}" -eq 0 ] || { echo "test_ec: window test exit status $$status"; exit 1; }
 
-# Float64 run of the canceller under double talk from the first symbol (outside CI, about an hour)
+# Float64 runs of the canceller under double talk from the first symbol (outside CI, about an hour)
 .PHONY: float_echo
 float_echo:
-	$(PYTHON) dv/python/pk_float_echo.py --channels ch33,ch17 --forms fxs,path,fixed \
+	$(PYTHON) dv/python/pk_float_echo.py --channels ch33,ch17,ch27 --forms fxs,path,fixed \
 	  --mu 0,0.2,0.4,0.6,0.8,0.95 --ppm 0,200,-200 --symbols 30000 --raw 6,8,10 --err 8,10,12
 	$(PYTHON) dv/python/pk_float_echo.py --channels ch33 --forms fxs --mu 0.5 --ppm 0,200,-200 \
 	  --symbols 30000 --raw 6,8,10 --err 8,10,12 --extra 27
+	for err in 4,6,8 8,10,12; do for extra in 0 27; do \
+	  $(PYTHON) dv/python/pk_float_echo.py --channels ch33 --forms fxs --mu 0.4 --symbols 16000 \
+	    --train 12000 --raw 6,8,10 --err $$err --extra $$extra --jobs 1; done; done

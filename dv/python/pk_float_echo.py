@@ -15,10 +15,9 @@ import pk_float_model as fm  # noqa: E402
 TAPS = 96
 ECHO_DB = 9.0  # echo power over the far-end signal at the ADC, as in ec_converge
 SIGMA = 0.002
-LAT = 48
 TX_OFFSET = 8  # cycles from the transmit strobe to the sample grid, as the BFM sees it
 MU_GRID = 16
-FORMS = ("fixed", "path", "fx")
+FORMS = ("fxs", "fxb", "fx", "path", "fixed")
 
 
 # CUBIC LAGRANGE WEIGHTS ON x[m-1 .. m+2]
@@ -314,22 +313,25 @@ def run(args):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Float64 run of the echo canceller under "
                                      "double talk from the first symbol.")
-    parser.add_argument("--channels", default="ch27,ch33,ch17")
-    parser.add_argument("--forms", default="path,fx")
-    parser.add_argument("--symbols", type=int, default=40000)
+    parser.add_argument("--channels", default="ch33,ch17,ch27")
+    parser.add_argument("--forms", default="fxs", help="comma list of " + ", ".join(FORMS))
+    parser.add_argument("--symbols", type=int, default=30000)
     parser.add_argument("--blind", type=int, default=3000)
     parser.add_argument("--train", type=int, default=20000)
     parser.add_argument("--switch", type=int, default=2048)
-    parser.add_argument("--raw", default="2,4,10")
-    parser.add_argument("--err", default="10,12,14")
-    parser.add_argument("--floor", type=float, default=0.125)
+    parser.add_argument("--raw", default="6,8,10", help="residual gear shifts")
+    parser.add_argument("--err", default="8,10,12", help="symbol-error gear shifts")
+    parser.add_argument("--floor", type=float, default=0.125, help="path weight floor")
     parser.add_argument("--extra", type=int, default=0, help="added update delay, samples")
-    parser.add_argument("--mu", default="0,0.25,0.5,0.62,0.75,0.95")
+    parser.add_argument("--mu", default="0,0.2,0.4,0.6,0.8,0.95")
     parser.add_argument("--ppm", default="0")
     parser.add_argument("--cursor", type=int, default=None)
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--seed", type=int, default=171)
     args = parser.parse_args(argv)
+    for form in args.forms.split(","):
+        if form not in FORMS:
+            parser.error("unknown form " + form)
     gears = {"raw": [int(v) for v in args.raw.split(",")],
              "err": [int(v) for v in args.err.split(",")]}
     jobs = []
@@ -343,7 +345,6 @@ def main(argv=None):
     with Pool(args.jobs) as pool:
         for name, form, mu, ppm, report, delay, cursor in pool.imap(run, jobs):
             final = report[-1][1]
-            best = min(r[1] for r in report)
             trace = " ".join("%.1f" % r[3] for r in report[::4])
             print("%s K=%d D=%d %-5s mu=%.2f ppm=%+4.0f coef %.1f dB slicer %.1f dB mse %.1f dB"
                   " | %s" % (name, cursor, delay, form, mu, ppm, final, report[-1][3],
