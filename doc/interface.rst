@@ -787,11 +787,12 @@ with q_j = floor(c_j / 2^11) (S7F4), c_j the datapath coefficient of FFE tap j
 (S18F15, the upper 18 bits of its word in bank A), and q_j = 0 for a tap that
 the FFE mask in force for the datapath disables. F_0(i) and F_1(i) are formed
 for every symbol that enters the canceller, missing ones included (t = 0),
-from bank A and the FFE mask as they stand in cycle b_{i+1} - 1, where b_{i+1}
-is the strobe cycle (or grid point) of the next symbol. They enter the
-filtered history at boundary i + 1, together with that symbol. F(i) = 0 for
-i < 0 and for every symbol before reset or restart. The products are formed
-by shift and add, and only sgn(F) is kept.
+from bank A and the FFE mask as they stand in cycle b_i + 1, in which symbol i
+enters. The canceller accumulates one product of each tap parity per cycle
+over the next 16 cycles, and F_0(i) and F_1(i) enter the filtered history at
+boundary i + 1, together with the next symbol. F(i) = 0 for i < 0 and for
+every symbol before reset or restart. The products are formed by shift and
+add, and only sgn(F) is kept.
 
 Let k be the symbol chosen for sample m and h = h_k. The regressor of tap j is
 

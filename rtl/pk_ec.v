@@ -46,7 +46,7 @@ module pk_ec (
   localparam integer UNIT_SH = $clog2(PK_EC_GEAR_UNIT);
   localparam integer LEN_SUM_W = PK_EC_CFG_LEN_W + 1;
   localparam integer FHIST_BITS = PK_EC_FHIST * 2;
-  localparam integer FGROUPS = PK_EC_FTAPS / PK_EC_FGRP;
+  localparam integer MAC_W = 5;
   localparam integer AFTER_SH = $clog2(PK_EC_ERR_AFTER_UNIT);
 
   // CONSTANTS
@@ -67,6 +67,11 @@ module pk_ec (
   localparam [PK_EC_SW_CNT_W-1:0] SW_CNT_ONE = 1;
   localparam [PK_EC_HALF_PTR_W-1:0] HALF_PTR_ONE = 1;
   localparam [HIST_IDX_W-1:0] FIDX_ONE = 1;
+  localparam integer MAC_IDLE_I = PK_EC_FTAPS;
+  localparam integer MAC_LAST_I = PK_EC_FTAPS - 1;
+  localparam [MAC_W-1:0] MAC_IDLE = MAC_IDLE_I[MAC_W-1:0];
+  localparam [MAC_W-1:0] MAC_LAST = MAC_LAST_I[MAC_W-1:0];
+  localparam [MAC_W-1:0] MAC_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -189,13 +194,20 @@ module pk_ec (
   wire ec_upd_take;
 
   // FILTERED TRANSMIT LEVELS
-  reg [2*FGROUPS*PK_EC_FGRP_W-1:0] ec_fgrp_q;  // partial sums, even taps first
-  reg [2*FGROUPS*PK_EC_FGRP_W-1:0] ec_fgrp;
-  reg [PK_EC_FILT_W-1:0] ec_filt_even;
-  reg [PK_EC_FILT_W-1:0] ec_filt_odd;
-  reg [3:0] ec_fsign_q;  // odd {nonzero, negative}, even {nonzero, negative}
+  reg [PK_FFE_TAPS*PK_EC_Q_W-1:0] ec_fq_q;  // coarse FFE taps of the symbol being filtered
+  reg [PK_FFE_TAPS*PK_EC_Q_W-1:0] ec_fq_load;
+  reg [MAC_W-1:0] ec_fmac_q;  // lag of the next product, MAC_IDLE when done
+  reg [PK_EC_FILT_W-1:0] ec_facc_even_q;
+  reg [PK_EC_FILT_W-1:0] ec_facc_odd_q;
+  wire [PK_LEV_W-1:0] ec_fmac_lev;
+  wire [PK_EC_Q_W-1:0] ec_fmac_q_even;
+  wire [PK_EC_Q_W-1:0] ec_fmac_q_odd;
+  wire [PK_EC_FPROD_W-1:0] ec_fprod_even;
+  wire [PK_EC_FPROD_W-1:0] ec_fprod_odd;
+  wire ec_fmac_run;
   reg [FHIST_BITS-1:0] ec_fhist_even_q;
   reg [FHIST_BITS-1:0] ec_fhist_odd_q;
+  wire [FHIST_BITS-1:0] ec_fhist_sel;
   reg [HIST_IDX_W-1:0] ec_fidx;
 
   // SAMPLE INTAKE AND RESIDUAL
@@ -419,58 +431,56 @@ module pk_ec (
   assign ec_sym_fdel  = ec_sym_new_q & ec_sym_new_half_q;
 
   // FILTERED TRANSMIT LEVELS
-  // Two stages from the level history to the sign, so the symbol entering takes the sign of
-  // the history and the bank of two cycles before.
+  // A symbol entering takes a copy of the coarse taps, and one product of each tap parity is
+  // accumulated per cycle. The sum is done 16 cycles later, well before the next symbol pushes
+  // its sign into the history.
   always @(*) begin
-    for (lane = 0; lane < 2 * FGROUPS; lane = lane + 1) begin : filt_group
-      reg [PK_EC_FGRP_W-1:0] acc;
-      reg [PK_EC_FPROD_W-1:0] prod;
-      reg [PK_EC_Q_W-1:0] coarse;
-      integer term;
-      integer lag;
-      integer tap;
-      acc = {PK_EC_FGRP_W{1'b0}};
-      for (term = 0; term < PK_EC_FGRP; term = term + 1) begin
-        lag = (lane % FGROUPS) * PK_EC_FGRP + term;
-        tap = 2 * lag + lane / FGROUPS;
-        coarse = ffe_mask[tap] ? ffe_coef[tap*PK_FFE_CW+PK_EC_Q_LSB+:PK_EC_Q_W] :
-            {PK_EC_Q_W{1'b0}};
-        prod = ec_fprod(coarse, ec_hist_lev[lag]);
-        acc = acc + {{(PK_EC_FGRP_W - PK_EC_FPROD_W) {prod[PK_EC_FPROD_W-1]}}, prod};
-      end
-      ec_fgrp[lane*PK_EC_FGRP_W+:PK_EC_FGRP_W] = acc;
+    for (lane = 0; lane < PK_FFE_TAPS; lane = lane + 1) begin
+      ec_fq_load[lane*PK_EC_Q_W+:PK_EC_Q_W] = ffe_mask[lane] ?
+          ffe_coef[lane*PK_FFE_CW+PK_EC_Q_LSB+:PK_EC_Q_W] : {PK_EC_Q_W{1'b0}};
     end
+  end
 
-    ec_filt_even = {PK_EC_FILT_W{1'b0}};
-    ec_filt_odd  = {PK_EC_FILT_W{1'b0}};
-    for (lane = 0; lane < FGROUPS; lane = lane + 1) begin
-      ec_filt_even = ec_filt_even + {{(PK_EC_FILT_W - PK_EC_FGRP_W) {
-          ec_fgrp_q[(lane+1)*PK_EC_FGRP_W-1]}}, ec_fgrp_q[lane*PK_EC_FGRP_W+:PK_EC_FGRP_W]};
-      ec_filt_odd = ec_filt_odd + {{(PK_EC_FILT_W - PK_EC_FGRP_W) {
-          ec_fgrp_q[(FGROUPS+lane+1)*PK_EC_FGRP_W-1]}},
-          ec_fgrp_q[(FGROUPS+lane)*PK_EC_FGRP_W+:PK_EC_FGRP_W]};
+  assign ec_fmac_run = ec_fmac_q != MAC_IDLE;
+  assign ec_fmac_lev = ec_hist_lev[{{(HIST_IDX_W - MAC_W + 1) {1'b0}}, ec_fmac_q[MAC_W-2:0]}];
+  assign ec_fmac_q_even = ec_fq_q[{ec_fmac_q[MAC_W-2:0], 1'b0}*PK_EC_Q_W+:PK_EC_Q_W];
+  assign ec_fmac_q_odd = ec_fq_q[{ec_fmac_q[MAC_W-2:0], 1'b1}*PK_EC_Q_W+:PK_EC_Q_W];
+  assign ec_fprod_even = ec_fprod(ec_fmac_q_even, ec_fmac_lev);
+  assign ec_fprod_odd = ec_fprod(ec_fmac_q_odd, ec_fmac_lev);
+
+  always @(posedge clk) begin
+    if (ec_tx_take) begin
+      ec_fq_q <= ec_fq_load;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ec_fgrp_q       <= {(2 * FGROUPS * PK_EC_FGRP_W) {1'b0}};
-      ec_fsign_q      <= 4'b0000;
+      ec_fmac_q       <= MAC_IDLE;
+      ec_facc_even_q  <= {PK_EC_FILT_W{1'b0}};
+      ec_facc_odd_q   <= {PK_EC_FILT_W{1'b0}};
       ec_fhist_even_q <= {FHIST_BITS{1'b0}};
       ec_fhist_odd_q  <= {FHIST_BITS{1'b0}};
     end else if (dp_restart) begin
-      ec_fgrp_q       <= {(2 * FGROUPS * PK_EC_FGRP_W) {1'b0}};
-      ec_fsign_q      <= 4'b0000;
+      ec_fmac_q       <= MAC_IDLE;
+      ec_facc_even_q  <= {PK_EC_FILT_W{1'b0}};
+      ec_facc_odd_q   <= {PK_EC_FILT_W{1'b0}};
       ec_fhist_even_q <= {FHIST_BITS{1'b0}};
       ec_fhist_odd_q  <= {FHIST_BITS{1'b0}};
-    end else begin
-      ec_fgrp_q  <= ec_fgrp;
-      ec_fsign_q <= {|ec_filt_odd, ec_filt_odd[PK_EC_FILT_W-1], |ec_filt_even,
-                     ec_filt_even[PK_EC_FILT_W-1]};
-      if (ec_tx_take) begin
-        ec_fhist_even_q <= {ec_fhist_even_q[FHIST_BITS-3:0], ec_fsign_q[1:0]};
-        ec_fhist_odd_q  <= {ec_fhist_odd_q[FHIST_BITS-3:0], ec_fsign_q[3:2]};
-      end
+    end else if (ec_tx_take) begin
+      ec_fmac_q       <= {MAC_W{1'b0}};
+      ec_facc_even_q  <= {PK_EC_FILT_W{1'b0}};
+      ec_facc_odd_q   <= {PK_EC_FILT_W{1'b0}};
+      ec_fhist_even_q <= {ec_fhist_even_q[FHIST_BITS-3:0], |ec_facc_even_q,
+                          ec_facc_even_q[PK_EC_FILT_W-1]};
+      ec_fhist_odd_q  <= {ec_fhist_odd_q[FHIST_BITS-3:0], |ec_facc_odd_q,
+                          ec_facc_odd_q[PK_EC_FILT_W-1]};
+    end else if (ec_fmac_run) begin
+      ec_fmac_q <= (ec_fmac_q == MAC_LAST) ? MAC_IDLE : ec_fmac_q + MAC_ONE;
+      ec_facc_even_q <= ec_facc_even_q +
+          {{(PK_EC_FILT_W - PK_EC_FPROD_W) {ec_fprod_even[PK_EC_FPROD_W-1]}}, ec_fprod_even};
+      ec_facc_odd_q <= ec_facc_odd_q +
+          {{(PK_EC_FILT_W - PK_EC_FPROD_W) {ec_fprod_odd[PK_EC_FPROD_W-1]}}, ec_fprod_odd};
     end
   end
 
@@ -590,6 +600,7 @@ module pk_ec (
   // Filtered level j of the update sits one entry deeper than level j, or level with it when
   // the decision takes the levels one symbol newer.
   assign ec_issue_fbase = ec_issue_base + (ec_issue_fdel ? {HIST_IDX_W{1'b0}} : FIDX_ONE);
+  assign ec_fhist_sel = ec_issue_fsel ? ec_fhist_odd_q : ec_fhist_even_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -626,7 +637,7 @@ module pk_ec (
       reg [PK_LEV_W-1:0] regressor;
       ec_lev_idx = ec_issue_base + lane[HIST_IDX_W-1:0];
       ec_fidx = ec_issue_fbase + lane[HIST_IDX_W-1:0];
-      fsign = ec_issue_fsel ? ec_fhist_odd_q[2*ec_fidx+:2] : ec_fhist_even_q[2*ec_fidx+:2];
+      fsign = ec_fhist_sel[2*ec_fidx+:2];
       regressor = !ec_issue_src ? ec_hist_lev[ec_lev_idx] :
           !fsign[1] ? {PK_LEV_W{1'b0}} : fsign[0] ? LEV_MINUS : LEV_PLUS;
       ec_issue_lev[lane*PK_LEV_W+:PK_LEV_W] = ec_hist_lev[ec_lev_idx];

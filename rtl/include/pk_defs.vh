@@ -164,12 +164,10 @@ localparam integer PK_EC_FTAPS = 16;  // FFE taps of one parity
 localparam integer PK_EC_Q_LSB = 11;  // FFE coefficient S18F15 to S7F4
 localparam integer PK_EC_Q_W = 7;
 localparam integer PK_EC_FPROD_W = 10;  // q * t
-localparam integer PK_EC_FGRP = 4;  // taps per partial sum
-localparam integer PK_EC_FGRP_W = 12;
 localparam integer PK_EC_FILT_W = 14;  // filtered level F, exact
 localparam integer PK_EC_SW_CNT_W = 14;  // decisions towards the switch
-localparam integer PK_EC_HALF_N = 64;  // cursor fractions waiting for their decision
-localparam integer PK_EC_HALF_PTR_W = 6;
+localparam integer PK_EC_HALF_N = 32;  // cursor fractions waiting for their decision
+localparam integer PK_EC_HALF_PTR_W = 5;
 
 // TIMING RECOVERY
 localparam integer PK_TR_PHASE_W = 32;  // NCO phase U32F32 in samples

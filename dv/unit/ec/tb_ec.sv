@@ -187,8 +187,6 @@ module tb_ec;
   int m_dec_half[longint];
   longint m_prev_take;
   int m_fl[2][$];  // filtered levels F_0(i), F_1(i) by symbol index
-  logic [FFE_TAPS*FFE_CW-1:0] m_coef_hist[3];  // bank of this cycle and the two before
-  logic [FFE_TAPS-1:0] m_mask_hist[3];
   bit exp_valid;
   int exp_resid;
   bit sat_due[longint];
@@ -328,16 +326,6 @@ module tb_ec;
 
   // MODEL OF ONE CYCLE, ending with its clock edge
   function automatic void model_edge(longint y);
-    m_coef_hist[2] = m_coef_hist[1];
-    m_coef_hist[1] = m_coef_hist[0];
-    m_coef_hist[0] = ffe_coef;
-    m_mask_hist[2] = m_mask_hist[1];
-    m_mask_hist[1] = m_mask_hist[0];
-    m_mask_hist[0] = ffe_mask;
-    model_cycle(y);
-  endfunction
-
-  function automatic void model_cycle(longint y);
     bit pend_y;
     int pend_idx_y;
     int pend_data_y;
@@ -508,15 +496,12 @@ module tb_ec;
         end
       end
 
-      // transmit symbol, with the filtered levels of the one before
+      // transmit symbol and its filtered levels, from the bank of the cycle it enters
       if (tx_valid) begin
-        if (m_tx_lev.size() > 0) begin
-          int i = m_tx_lev.size() - 1;
-          m_fl[0].push_back(filtered(0, i, m_coef_hist[2], m_mask_hist[2]));
-          m_fl[1].push_back(filtered(1, i, m_coef_hist[2], m_mask_hist[2]));
-        end
         m_tx_cyc.push_back(y);
         m_tx_lev.push_back(int'($signed(tx_level)));
+        m_fl[0].push_back(filtered(0, m_tx_lev.size() - 1, ffe_coef, ffe_mask));
+        m_fl[1].push_back(filtered(1, m_tx_lev.size() - 1, ffe_coef, ffe_mask));
         m_tx_seen = 1'b1;
       end
     end
