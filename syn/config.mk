@@ -24,6 +24,7 @@ SYN_PARAMS_pk_mon = BIQUAD_ENABLE $(SYN_BQ)
 SYN_PARAMS_pk_adapt = TR_ENABLE $(SYN_TR) BIQUAD_ENABLE $(SYN_BQ)
 SYN_PARAMS_pk_seq_strobe = EC_ENABLE $(SYN_EC)
 SYN_PARAMS_pk_adapt_sens = BIQUAD_ENABLE $(SYN_BQ)
+SYN_PARAMS_pk_mon_bank = BIQUAD_ENABLE $(SYN_BQ)
 # pk_mon derives it from the largest rmax, floor(2^44 / 0x3FFC00)
 SYN_PARAMS_pk_mon_recip = INV_RESET 4195328
 export VERILOG_TOP_PARAMS = $(SYN_PARAMS_$(SYN_TOP))

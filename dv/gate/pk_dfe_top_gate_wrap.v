@@ -6,6 +6,7 @@ module pk_dfe_top #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_mode,
     input  wire        adc_strobe,
     input  wire [11:0] adc_sample,
     input  wire        tx_strobe,
@@ -40,6 +41,7 @@ module pk_dfe_top #(
   pk_dfe_top_gate u_gate (
       .clk       (clk),
       .rst_n     (rst_n),
+      .test_mode (test_mode),
       .adc_strobe(adc_strobe),
       .adc_sample(adc_sample),
       .tx_strobe (tx_strobe),

@@ -10,6 +10,7 @@ module pk_gate_x_tb;
   // DUT PORTS
   reg         clk = 1'b0;
   reg         rst_n;
+  reg         test_mode;
   reg         adc_strobe;
   reg  [11:0] adc_sample;
   reg         tx_strobe;
@@ -36,6 +37,7 @@ module pk_gate_x_tb;
   pk_dfe_top u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
+      .test_mode (test_mode),
       .adc_strobe(adc_strobe),
       .adc_sample(adc_sample),
       .tx_strobe (tx_strobe),
@@ -76,9 +78,11 @@ module pk_gate_x_tb;
   end
 
   // STIMULUS
-  // Strobes and bus selects are idle, and every data input stays unknown until it is used.
+  // Strobes, bus selects and the scan bypass are idle, and every data input stays unknown until
+  // it is used.
   initial begin
     rst_n = 1'b0;
+    test_mode = 1'b0;
     adc_strobe = 1'b0;
     tx_strobe = 1'b0;
     psel = 1'b0;
