@@ -67,7 +67,7 @@ pnr_report:
 # A unit past 40,000 cells is laid out by its submodules. The logic that pk_ec,
 # pk_adapt and pk_mon keep outside their submodules is not covered by a piece.
 PNR_PIECES ?= pk_dfe pk_ffe pk_lc pk_seq pk_seq_strobe pk_tr pk_regs \
-  pk_mon_prop pk_mon_recip pk_mon_project pk_mon_region \
+  pk_mon_bank pk_mon_prop pk_mon_recip pk_mon_project pk_mon_region \
   pk_ec_store pk_adapt_sens pk_adapt_lane
 
 # Pieces run one after another, and a failing piece does not stop the rest.
