@@ -145,6 +145,9 @@ Verification gaps
   of pk_adapt instead of including them. A run at 8-bit poles with 6 fraction
   bits did not finish its induction within 6 minutes. The full-width
   arithmetic is covered by simulation only.
+* mon_region needs about 90 s of one core. On this machine under a load of 25
+  from other builds one run passed the 270 s limit and failed, so ``make
+  formal`` should not share its cores with the top-level builds.
 * The sequencer bound (seq_live) holds up to the first lock and for non-zero
   budgets only. After the first lock the DATA budget stops by design, and a
   zero budget has no limit.

@@ -472,8 +472,8 @@ assertions only, so the harnesses state each property as one expression. The
 same properties run in every simulation as concurrent SVA in the bound
 checkers. A proof that ends in anything but PASS fails the target, and each
 .sby file stops its engine after 270 s. The proofs run side by side, and the
-times below are from one ``make formal`` run that took 147 s in all, with the
-machine shared with other builds.
+times below are from one ``make formal`` run that took 85 s in all and 107 s of
+CPU time, on the 8-core machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -490,14 +490,14 @@ machine shared with other builds.
        pk_mon_chk)
      - smtbmc (bitwuzla), k-induction, k = 16, unbounded
      - poles S6F4, rmax U4F4
-     - 147 s
+     - 85 s
    * - mon_atomic
      - bank A changes only in the cycle after a boundary or a restart, and a
        boundary is the last cycle of a window, 7 cycles after its pre strobe
        with no later one (a_bank_a_at_boundary, a_bank_a_at_edge)
      - smtbmc (yices), k-induction, k = 4, unbounded
      - full widths
-     - 53 s
+     - 29 s
    * - seq_live
      - from reset, a restart or a timeout, the sequencer locks or raises a
        timeout within 32 (B_AGC + B_BLIND + B_SYNC + B_TRAIN + B_DATA) cycles, where B are the BUDGET registers (a_lock_or_alarm in
@@ -505,7 +505,7 @@ machine shared with other builds.
      - smtbmc (yices), k-induction, k = 4, unbounded, and a cover run that
        reaches both lock and a timeout
      - full widths, every non-zero budget
-     - 53 s, cover 37 s
+     - 29 s, cover 22 s
 
 The region property is the test of the specification on the loop values:
 |p1|, |p2| <= rmax, |a2| < rmax^2 and |a1| rmax < rmax^2 + a2, all in integers

@@ -155,29 +155,16 @@ module pk_mon_formal #(
   endfunction
 
   // HISTORY
-  logic [BANK_W-1:0] shadow_q;
-  logic [BANK_W-1:0] bank_a_q;
+  logic [POLES_W-1:0] shadow_poles_q;
   logic commit_busy_q;
-  logic restart_q;
-  logic [3:0] since_pre_q;  // cycles since the last pre strobe, saturating
-  logic [3:0] since_pre_d1_q;
   logic prop_open_q;  // proposal started, boundary not yet reached
 
   always @(posedge clk) begin
-    shadow_q <= regs_shadow;
-    bank_a_q <= mon_bank_a;
+    shadow_poles_q <= poles_of(regs_shadow);
     commit_busy_q <= regs_commit_req || mon_commit_pend;
-    restart_q <= dp_restart;
-    since_pre_d1_q <= since_pre_q;
     if (init_q) begin
-      since_pre_q <= 4'hF;
       prop_open_q <= 1'b0;
     end else begin
-      if (tr_sym_pre) begin
-        since_pre_q <= 4'd1;
-      end else if (since_pre_q != 4'hF) begin
-        since_pre_q <= since_pre_q + 4'd1;
-      end
       prop_open_q <= (prop_open_q || adapt_prop) && !(mon_bnd || dp_restart);
     end
   end
@@ -187,7 +174,7 @@ module pk_mon_formal #(
   // adaptation engine, which the proof does not include.
   always @(posedge clk) begin
     if (!init_q) begin
-      assume (!commit_busy_q || (poles_of(regs_shadow) == poles_of(shadow_q)));
+      assume (!commit_busy_q || (poles_of(regs_shadow) == shadow_poles_q));
       assume (!(regs_rmax_wr && (regs_commit_req || mon_commit_pend || mon_rmax_pend)));
       assume (!(regs_commit_req && (mon_commit_pend || mon_capture_pend || mon_rmax_pend)));
       assume (!regs_rmax_wr || ((regs_rmax >= RMAX_MIN) && (regs_rmax <= RMAX_TOP)));
@@ -238,6 +225,26 @@ module pk_mon_formal #(
     end
 
     if (PROVE_ATOMIC != 0) begin : g_atomic
+      // The region proof leaves this out, so that the words other than the
+      // poles drop out of its model.
+      logic [BANK_W-1:0] bank_a_q;
+      logic restart_q;
+      logic [3:0] since_pre_q;  // cycles since the last pre strobe, saturating
+      logic [3:0] since_pre_d1_q;
+
+      always @(posedge clk) begin
+        bank_a_q <= mon_bank_a;
+        restart_q <= dp_restart;
+        since_pre_d1_q <= since_pre_q;
+        if (init_q) begin
+          since_pre_q <= 4'hF;
+        end else if (tr_sym_pre) begin
+          since_pre_q <= 4'd1;
+        end else if (since_pre_q != 4'hF) begin
+          since_pre_q <= since_pre_q + 4'd1;
+        end
+      end
+
       always @(posedge clk) begin
         if (!init_q) begin
           h_window : assert ((u_mon.mon_win_cnt == '0) ||
