@@ -87,6 +87,7 @@ task automatic test_reset_soft();
   bit [31:0] d;
   bit [15:0] gain;
   src_init(4, 0.002);
+  u_tx.start(11, seed);  // keeps the transmit watchdog quiet with the echo canceller
   reset_dut();
   configure_link(8);
   start_link(600);

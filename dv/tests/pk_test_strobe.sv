@@ -12,6 +12,7 @@ task automatic test_strobe_offgrid();
   int offsets[6] = '{3, 8, 13, 1, 15, 6};
   bit [31:0] d;
   src_init(4, 0.002);
+  u_tx.start(11, seed);  // keeps the transmit watchdog quiet with the echo canceller
   reset_dut();
   configure_link(8);
   start_link(600);
@@ -42,6 +43,7 @@ endtask
 task automatic test_strobe_missing();
   bit [31:0] d;
   src_init(4, 0.002);
+  u_tx.start(11, seed);  // keeps the transmit watchdog quiet with the echo canceller
   reset_dut();
   configure_link(8);
   start_link(600);
@@ -92,6 +94,7 @@ endtask
 task automatic test_strobe_stop_data();
   bit [31:0] d;
   src_init(4, 0.002);
+  u_tx.start(11, seed);  // keeps the transmit watchdog quiet with the echo canceller
   reset_dut();
   configure_link(8);
   start_link(600);
