@@ -21,6 +21,17 @@ OBJCACHE ?= ccache
 export CCACHE_DIR CCACHE_SLOPPINESS OBJCACHE
 endif
 
+# COVERAGE
+# Every simulation build of the RTL is instrumented, and every run writes its own database next
+# to its log. COVERAGE=0 builds without it, as the mutant copies do.
+COVERAGE ?= 1
+COV_VLT := dv/coverage/pk_coverage.vlt
+COV_SRC := dv/chk/pk_cover.sv
+COV_VFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(COV_VLT))
+COV_UNIT := $(if $(filter 1,$(COVERAGE)),$(COV_VFLAGS) $(COV_SRC))
+COV_DEPS := $(COV_VLT) $(COV_SRC)
+cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1))
+
 # Shipped builds: EC_ENABLE, TR_ENABLE, BIQUAD_ENABLE
 BUILDS := 0_0_1 0_0_0 1_0_1 0_1_1 1_1_1
 
@@ -30,6 +41,9 @@ all: lint elab test
 
 include $(wildcard dv/mk/*.mk)
 include syn/synth.mk
+
+# The runs of every test target, listed by the files above
+coverage: $(COV_RUNS)
 
 # LINT
 lint: $(addprefix lint_,$(BUILDS))

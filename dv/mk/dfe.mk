@@ -5,9 +5,11 @@ DFE_SEED := 11
 DFE_RTL := rtl/pk_dfe_tail_out.v rtl/pk_dfe_tail.v rtl/pk_dfe_biquad.v rtl/pk_dfe.v
 DFE_SRC := $(DFE_RTL) dv/chk/pk_dfe_chk.sv dv/unit/dfe/tb_pk_dfe.sv dv/unit/dfe/tb_pk_dfe_exit.cpp
 DFE_DEPS := $(DFE_SRC) rtl/include/pk_defs.vh rtl/include/pk_regmap.vh rtl/include/pk_unit.vh \
-  dv/mk/dfe.mk
+  dv/mk/dfe.mk $(COV_DEPS)
 
 TEST_TARGETS += test_dfe
+COV_RUNS += test_dfe
+COV_DATA += $(DFE_BUILD)/bq1/coverage.dat $(DFE_BUILD)/bq0/coverage.dat
 
 .PHONY: test_dfe test_dfe_bq1 test_dfe_bq0
 
@@ -17,13 +19,14 @@ define dfe_verilate
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(JOBS) --build-jobs $(JOBS) \
 	  --x-assign unique --x-initial unique $(INC) -GBIQUAD=$(1) \
 	  --timescale 1ns/1ps --top-module tb_pk_dfe --Mdir $(DFE_BUILD)/bq$(1)/obj -o ../Vtb_pk_dfe \
-	  $(DFE_SRC) > $(DFE_BUILD)/bq$(1)/build.log 2>&1 || { tail -40 $(DFE_BUILD)/bq$(1)/build.log; exit 1; }
+	  $(DFE_SRC) $(COV_UNIT) > $(DFE_BUILD)/bq$(1)/build.log 2>&1 || { tail -40 $(DFE_BUILD)/bq$(1)/build.log; exit 1; }
 endef
 
 define dfe_run
-	@set -euo pipefail; \
+	@set -euo pipefail; rm -f $(DFE_BUILD)/bq$(1)/coverage.dat; \
 	timeout 300 $(DFE_BUILD)/bq$(1)/Vtb_pk_dfe +verilator+rand+reset+2 +verilator+seed+$(DFE_SEED) \
-	  +verilator+error+limit+1000 > $(DFE_BUILD)/bq$(1)/test_dfe.log 2>&1 || status=$$?; \
+	  +verilator+error+limit+1000 $(call cov_file,$(DFE_BUILD)/bq$(1)/coverage.dat) \
+	  > $(DFE_BUILD)/bq$(1)/test_dfe.log 2>&1 || status=$$?; \
 	echo "test_dfe BIQUAD_ENABLE=$(1)"; \
 	tail -n 25 $(DFE_BUILD)/bq$(1)/test_dfe.log; \
 	grep -Eq '^[0-9]+ passed, 0 failed$$' $(DFE_BUILD)/bq$(1)/test_dfe.log \

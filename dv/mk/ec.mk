@@ -8,30 +8,34 @@ EC_VFLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) \
   --x-assign unique --x-initial unique -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC $(INC) --timescale 1ns/1ps
 
 TEST_TARGETS += test_ec
+COV_RUNS += test_ec
+COV_DATA += $(EC_BUILD)/coverage.dat $(EC_BUILD)/coverage_top.dat
 
 .PHONY: test_ec
 
-$(EC_BUILD)/Vtb_ec: $(EC_SRC) rtl/include/pk_defs.vh rtl/include/pk_regmap.vh dv/mk/ec.mk
+$(EC_BUILD)/Vtb_ec: $(EC_SRC) rtl/include/pk_defs.vh rtl/include/pk_regmap.vh dv/mk/ec.mk $(COV_DEPS)
 	@mkdir -p $(EC_BUILD)
-	$(VERILATOR) $(EC_VFLAGS) --top-module tb_ec --Mdir $(EC_BUILD)/obj -o ../Vtb_ec $(EC_SRC) \
+	$(VERILATOR) $(EC_VFLAGS) --top-module tb_ec --Mdir $(EC_BUILD)/obj -o ../Vtb_ec $(EC_SRC) $(COV_UNIT) \
 	  > $(EC_BUILD)/build.log 2>&1 || { tail -40 $(EC_BUILD)/build.log; exit 1; }
 
-$(EC_BUILD)/Vtb_ec_top: $(EC_TOP_SRC) $(wildcard rtl/*.v rtl/include/*.vh) $(RTL_F) dv/mk/ec.mk
+$(EC_BUILD)/Vtb_ec_top: $(EC_TOP_SRC) $(wildcard rtl/*.v rtl/include/*.vh) $(RTL_F) dv/mk/ec.mk \
+  $(COV_DEPS)
 	@mkdir -p $(EC_BUILD)
 	$(VERILATOR) $(EC_VFLAGS) --top-module tb_ec_top --Mdir $(EC_BUILD)/obj_top -o ../Vtb_ec_top \
-	  -f $(RTL_F) $(EC_TOP_SRC) > $(EC_BUILD)/build_top.log 2>&1 \
+	  -f $(RTL_F) $(EC_TOP_SRC) $(COV_UNIT) > $(EC_BUILD)/build_top.log 2>&1 \
 	  || { tail -40 $(EC_BUILD)/build_top.log; exit 1; }
 
 test_ec: $(EC_BUILD)/Vtb_ec $(EC_BUILD)/Vtb_ec_top
-	@set -euo pipefail; \
+	@set -euo pipefail; rm -f $(EC_BUILD)/coverage.dat $(EC_BUILD)/coverage_top.dat; \
 	timeout 300 $(EC_BUILD)/Vtb_ec +verilator+rand+reset+2 +verilator+seed+$(EC_SEED) +SEED=$(EC_SEED) \
-	  +verilator+error+limit+1000 > $(EC_BUILD)/test_ec.log 2>&1 || status=$$?; \
+	  +verilator+error+limit+1000 $(call cov_file,$(EC_BUILD)/coverage.dat) \
+	  > $(EC_BUILD)/test_ec.log 2>&1 || status=$$?; \
 	tail -n 25 $(EC_BUILD)/test_ec.log; \
 	grep -Eq '^[0-9]+ passed, 0 failed$$' $(EC_BUILD)/test_ec.log \
 	  || { echo "test_ec: FAILED"; exit 1; }; \
 	[ "$${status:-0}" -eq 0 ] || { echo "test_ec: exit status $$status"; exit 1; }; \
 	timeout 60 $(EC_BUILD)/Vtb_ec_top +verilator+rand+reset+2 +verilator+seed+$(EC_SEED) \
-	  > $(EC_BUILD)/test_ec_top.log 2>&1 || status=$$?; \
+	  $(call cov_file,$(EC_BUILD)/coverage_top.dat) > $(EC_BUILD)/test_ec_top.log 2>&1 || status=$$?; \
 	tail -n 5 $(EC_BUILD)/test_ec_top.log; \
 	grep -Eq '^[0-9]+ passed, 0 failed$$' $(EC_BUILD)/test_ec_top.log \
 	  || { echo "test_ec: window through the APB slave FAILED"; exit 1; }; \

@@ -7,7 +7,7 @@ REGS_CC ?= gcc
 
 REGS_SRC := rtl/pk_regs.v rtl/pk_regs_shadow.v rtl/pk_regs_cnt.v \
 	dv/chk/pk_regs_chk.sv dv/unit/regs/tb_pk_regs.sv
-REGS_DEPS := $(REGS_SRC) $(wildcard rtl/include/*.vh) dv/mk/regs.mk
+REGS_DEPS := $(REGS_SRC) $(wildcard rtl/include/*.vh) dv/mk/regs.mk $(COV_DEPS)
 REGS_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-WIDTHEXPAND \
 	$(INC) --top-module tb_pk_regs -j $(JOBS)
 
@@ -15,6 +15,8 @@ REGS_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-WI
 REGS_DEFS_PICK := ^PK_(BK_|BANK_WORDS$$|WORD_W$$|FFE_TAPS$$|DFE_TAPS$$|EC_TAPS$$|SEQ_)
 
 TEST_TARGETS += test_regs
+COV_RUNS += test_regs
+COV_DATA += $(foreach c,$(REGS_CONFIGS),$(REGS_BUILD)/$(c)/coverage.dat)
 
 .PHONY: test_regs regs_header regs_force
 
@@ -44,11 +46,12 @@ $(REGS_BUILD)/%/Vtb_pk_regs: $(REGS_DEPS)
 	mkdir -p $(@D); \
 	echo "build regs EC_ENABLE=$$ec TR_ENABLE=$$tr BIQUAD_ENABLE=$$bq"; \
 	$(VERILATOR) $(REGS_VFLAGS) -Mdir $(@D) -GEC_ENABLE=$$ec -GTR_ENABLE=$$tr -GBIQUAD_ENABLE=$$bq \
-	  $(REGS_SRC) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
+	  $(REGS_SRC) $(COV_UNIT) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }
 
 regs_run_%: $(REGS_BUILD)/%/Vtb_pk_regs regs_force
-	@set -uo pipefail; log=$(REGS_BUILD)/$*/run.log; \
-	$< +verilator+rand+reset+2 +seed=$(REGS_SEED) > $$log 2>&1; rc=$$?; \
+	@set -uo pipefail; log=$(REGS_BUILD)/$*/run.log; rm -f $(REGS_BUILD)/$*/coverage.dat; \
+	$< +verilator+rand+reset+2 +seed=$(REGS_SEED) $(call cov_file,$(REGS_BUILD)/$*/coverage.dat) \
+	  > $$log 2>&1; rc=$$?; \
 	last=$$(tail -n 1 $$log); \
 	if [ $$rc -ne 0 ] || ! [[ "$$last" =~ ^[0-9]+\ passed,\ 0\ failed$$ ]]; then \
 	  tail -40 $$log; echo "regs $*: FAILED (exit $$rc)"; exit 1; \

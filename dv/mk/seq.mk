@@ -9,12 +9,15 @@ SEQ_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j 2 +incdir+rtl/inclu
 SEQ_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7 +verilator+error+limit+1000
 
 TEST_TARGETS += test_seq
+COV_RUNS += test_seq
+COV_DATA += $(SEQ_BUILD)/coverage.dat
 
 .PHONY: test_seq
 
 test_seq: $(SEQ_BUILD)/Vtb_seq
-	$(SEQ_BUILD)/Vtb_seq $(SEQ_RUN_FLAGS)
+	rm -f $(SEQ_BUILD)/coverage.dat
+	$(SEQ_BUILD)/Vtb_seq $(SEQ_RUN_FLAGS) $(call cov_file,$(SEQ_BUILD)/coverage.dat)
 
-$(SEQ_BUILD)/Vtb_seq: $(SEQ_SRC) $(SEQ_INC) dv/mk/seq.mk
+$(SEQ_BUILD)/Vtb_seq: $(SEQ_SRC) $(SEQ_INC) dv/mk/seq.mk $(COV_DEPS)
 	mkdir -p $(SEQ_BUILD)
-	verilator $(SEQ_VFLAGS) $(SEQ_SRC)
+	verilator $(SEQ_VFLAGS) $(SEQ_SRC) $(COV_UNIT)

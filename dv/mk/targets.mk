@@ -14,6 +14,8 @@ target_args = +CHANNEL=$$1 +SIGMA=$$2 +SEED=$$3 +TRAIN_LEN=$$4 +SYMBOLS=$$5 +WIN
 .PHONY: accuracy convergence test_accuracy_short test_convergence_short float_tables
 
 TEST_TARGETS += test_accuracy_short test_convergence_short
+COV_RUNS += test_accuracy_short test_convergence_short
+COV_DATA += $(TARGET_BUILD)/accuracy_short.dat $(TARGET_BUILD)/convergence_short.dat
 
 # All 40 channels, ACCURACY_JOBS runs at a time
 ACCURACY_JOBS ?= 2
@@ -22,7 +24,7 @@ accuracy: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD)/accuracy; \
 	grep -v '^//' $(ADAPT_CASES)/accuracy.txt | $(TARGET_COLUMNS) | \
 	xargs -P $(ACCURACY_JOBS) -L 1 sh -c 'timeout 10800 $(TARGET_BIN) +TEST=accuracy $(target_args) \
-	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/accuracy/$$1.log 2>&1; \
+	  $(TOP_RUN_FLAGS) $(call cov_file,$(TARGET_BUILD)/accuracy/$$1.dat) > $(TARGET_BUILD)/accuracy/$$1.log 2>&1; \
 	  echo "$$1 finished, status $$?"' run; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy.txt $(TARGET_BUILD)/accuracy
 
@@ -32,15 +34,17 @@ convergence: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | $(TARGET_COLUMNS)); \
 	timeout 10800 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 \
-	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence.log 2>&1; \
+	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) $(call cov_file,$(TARGET_BUILD)/convergence.dat) \
+	  > $(TARGET_BUILD)/convergence.log 2>&1; \
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence.txt $(TARGET_BUILD)/convergence.log
 
 # CI: one light channel with a short SNR window
 test_accuracy_short: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD)/accuracy_short; \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/accuracy_short.txt | $(TARGET_COLUMNS)); \
+	rm -f $(TARGET_BUILD)/accuracy_short.dat; \
 	timeout 600 $(TARGET_BIN) +TEST=accuracy $(target_args) $(TOP_RUN_FLAGS) \
-	  > $(TARGET_BUILD)/accuracy_short/$$1.log 2>&1; \
+	  $(call cov_file,$(TARGET_BUILD)/accuracy_short.dat) > $(TARGET_BUILD)/accuracy_short/$$1.log 2>&1; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy_short.txt $(TARGET_BUILD)/accuracy_short
 
 # CI: the convergence run with a shorter TRAIN, which must lock within 3,000 symbols of the float
@@ -48,8 +52,10 @@ test_accuracy_short: $(TARGET_BIN)
 test_convergence_short: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence_short.txt | $(TARGET_COLUMNS)); \
+	rm -f $(TARGET_BUILD)/convergence_short.dat; \
 	timeout 600 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=$$5 \
-	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence_short.log 2>&1; \
+	  $(TOP_RUN_FLAGS) $(call cov_file,$(TARGET_BUILD)/convergence_short.dat) \
+	  > $(TARGET_BUILD)/convergence_short.log 2>&1; \
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence_short.txt \
 	  $(TARGET_BUILD)/convergence_short.log
 

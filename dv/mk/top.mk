@@ -5,9 +5,9 @@ TOP_RTL_ARGS = $(if $(wildcard rtl/pk_dfe.f),-f rtl/pk_dfe.f,$(wildcard rtl/*.v)
 TOP_RTL_DEPS = $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh)
 TOP_CHK := $(wildcard dv/chk/*.sv)
 TOP_TB := dv/model/pk_ref_pkg.sv dv/tb/pk_apb_bfm.sv dv/tb/pk_tx_bfm.sv dv/tb/pk_channel_bfm.sv \
-	dv/tb/pk_tb_top.sv
+	dv/tb/pk_tb_top.sv dv/tb/pk_tb_coverage.cpp
 TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/model/*.svh) dv/tb/pk_tb_lib.svh $(wildcard dv/tests/*.sv) \
-	dv/mk/top.mk
+	dv/mk/top.mk $(COV_DEPS)
 TOP_JOBS ?= 2
 VERILATE_LOCK ?= $(TOP_BUILD)/verilate.lock
 VERILATE_SLOTS ?= 2
@@ -17,7 +17,7 @@ TOP_BIG_CPP_KB ?= 4000
 TOP_VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	-j $(TOP_JOBS) --output-split 10000 --output-split-cfuncs 1000 \
 	+incdir+rtl/include +incdir+dv/tb +incdir+dv/tests +incdir+dv/model \
-	--x-assign unique --x-initial unique --top-module pk_tb_top
+	--x-assign unique --x-initial unique --top-module pk_tb_top $(COV_VFLAGS)
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7 +verilator+error+limit+1000
 
 # Builds are named EC_ENABLE_TR_ENABLE_BIQUAD_ENABLE, and those with the longest runs start first
@@ -125,7 +125,9 @@ top_field = $(word $(2),$(subst :, ,$(1)))
 define top_case
 $(TOP_BUILD)/res/$(1).$(2)$(4).res: $(call top_bin,$(2)) $(wildcard dv/tests/cases/*/*)
 	@mkdir -p $(TOP_BUILD)/res $(TOP_BUILD)/logs; log=$(TOP_BUILD)/logs/$(1).$(2)$(4).log; \
+	rm -f $(TOP_BUILD)/logs/$(1).$(2)$(4).dat; \
 	if timeout $(5) $(call top_bin,$(2)) +TEST=$(1) +SEED=$(3) $(TOP_RUN_FLAGS) $(6) $(TOP_ARGS) \
+	     $(call cov_file,$(TOP_BUILD)/logs/$(1).$(2)$(4).dat) \
 	     > $$$$log 2>&1 && grep -q "^PASS $(1)" $$$$log; then \
 	  echo "PASS $(1).$(2)" > $$@; \
 	else \
@@ -138,6 +140,9 @@ $(foreach t,$(TOP_TESTS),$(eval $(call top_case,$(call top_field,$(t),1),$(call 
 $(foreach t,$(TOP_LONG_TESTS),$(eval $(call top_case,$(call top_field,$(t),1),$(call top_field,$(t),2),$(call top_field,$(t),3),.long,7200,$(TOP_LONG_ARGS))))
 
 top_results = $(foreach t,$(1),$(TOP_BUILD)/res/$(call top_field,$(t),1).$(call top_field,$(t),2)$(2).res)
+
+COV_RUNS += $(call top_results,$(TOP_TESTS))
+COV_DATA += $(foreach t,$(TOP_TESTS),$(TOP_BUILD)/logs/$(call top_field,$(t),1).$(call top_field,$(t),2).dat)
 
 # top_summary: result files; a failure outside TOP_XFAIL fails the target
 define top_summary
@@ -161,7 +166,7 @@ test_top_long: $(call top_results,$(TOP_LONG_TESTS),.long)
 test_top_one: $(call top_bin,$(CONFIG))
 	@mkdir -p $(TOP_BUILD)/logs; log=$(TOP_BUILD)/logs/$(TEST).$(CONFIG).log; \
 	if $(call top_bin,$(CONFIG)) +TEST=$(TEST) +SEED=$(SEED) $(TOP_RUN_FLAGS) $(TOP_ARGS) \
-	     > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
+	     $(call cov_file,$(TOP_BUILD)/logs/$(TEST).$(CONFIG).dat) > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
 	  tail -3 $$log; echo "1 passed, 0 failed"; \
 	else \
 	  tail -40 $$log; echo "0 passed, 1 failed"; exit 1; \
@@ -185,7 +190,7 @@ $(MODEL_BUILD)/b%/Vpk_tb_top: $(TOP_TB_DEPS)
 model_one: $(MODEL_BUILD)/b$(CONFIG)/Vpk_tb_top
 	@mkdir -p $(MODEL_BUILD)/logs; log=$(MODEL_BUILD)/logs/$(TEST).$(CONFIG).log; \
 	if $(MODEL_BUILD)/b$(CONFIG)/Vpk_tb_top +TEST=$(TEST) +SEED=$(SEED) $(TOP_RUN_FLAGS) \
-	     $(TOP_ARGS) > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
+	     $(TOP_ARGS) $(call cov_file,$(MODEL_BUILD)/logs/$(TEST).$(CONFIG).dat) > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
 	  tail -4 $$log; echo "1 passed, 0 failed"; \
 	else \
 	  tail -40 $$log; echo "0 passed, 1 failed"; exit 1; \

@@ -33,7 +33,7 @@ open(path, "w").write("\n".join(lines))
 PY
   # The copy builds on its own, whatever flags the calling make was given
   (cd "$copy" && timeout 900 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-    make --no-print-directory JOBS=1 "$test" > "$root/$log" 2>&1)
+    make --no-print-directory JOBS=1 COVERAGE=0 "$test" > "$root/$log" 2>&1)
   status=$?
   if [ "$status" -eq 0 ]; then
     echo "$id $unit $kind SURVIVED ($test)"

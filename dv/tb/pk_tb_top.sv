@@ -376,6 +376,8 @@ module pk_tb_top;
   // TEST END
   longint min_decisions = 0;
 
+  import "DPI-C" function void pk_tb_write_coverage();
+
   task automatic finish_test();
     repeat (LEN_WINDOW + 2) @(negedge clk);
     errors += u_apb.errors;
@@ -396,6 +398,7 @@ module pk_tb_top;
       $finish;
     end else begin
       $display("FAIL %s (%0d errors)", test_name, errors);
+      pk_tb_write_coverage();
       $fatal(1, "test failed");
     end
   endtask
