@@ -31,7 +31,10 @@ issues.
        3 + 36 + 4 + 3). The one-sided cubic keeps the newest sample at
        16 (K + 2) cycles after the cursor strobe, and taps 1 to 31 are summed
        before it arrives.
-     - Latency checker in every top-level test, cursor_masks (K = 0, 1, 7, 16, 31). Slips at 200 ppm wait for timing recovery, not built.
+     - Latency checker in every top-level test, cursor_masks (K = 0, 1, 7, 16,
+       31), tr_slip (slips at 200 ppm in builds 0_1_1 and 1_1_1). The latency
+       of every decision also matches in tr_cursor_slips, a known failure that
+       loses lock at -200 ppm.
    * - R2
      - Region test on full-precision poles while the loop truncates them. With
        rmax = 1 - 2^-12 a projected a2 = -rmax^2 + 2^-35 passes but its
@@ -39,14 +42,21 @@ issues.
      - high
      - Banks store poles as exactly the 24-bit loop values. The region test,
        projection and retest work on those values in exact integer arithmetic.
-     - test_mon (region edges at full and half rmax), the region assertion of pk_mon_chk on bank A, apb_commit. The boundary-riding pole waits for the tail sections and adaptation, not built.
+     - test_mon (region edges at full and half rmax), the region assertion of
+       pk_mon_chk on bank A, apb_commit, test_adapt (projections),
+       adapt_project (the adapted pole rides rmax in project mode, cover point
+       c_pole_rides_rmax).
    * - R3
      - FFE window shifted by a zero-advance slip, because tap 0 was "the
        newest sample in the delay line".
      - high
      - Interpolants carry running numbers and the FFE addresses its buffer by
        number. A checker asserts that tap j of symbol k is interpolant n_k - j.
-     - test_ffe (16, 32 and 48-cycle spacing, early interpolants), tap-number assertion of pk_ffe_chk. Slips of both signs wait for timing recovery.
+     - test_ffe (16, 32 and 48-cycle spacing, early interpolants), tap-number
+       assertion of pk_ffe_chk, test_adapt (slips at 16 and 48-cycle spacing),
+       test_tr (slips of both signs at the step limit), tr_slip in builds 0_1_1
+       and 1_1_1 with the assertion on. tr_cursor_slips, which places slips
+       between the cursor and the newest tap, is a known failure.
    * - R4
      - A level-sensitive MSE rollback re-arms every few symbols from reset or
        after an impulse burst, so lock never returns and a waiting commit hangs.
@@ -68,7 +78,9 @@ issues.
      - high
      - Tail states are kept through a rollback. Only a section whose own
        saturation armed it is cleared.
-     - Not written. The tail sections are not built.
+     - adapt_recovery and tail_sat_limit. Every decision after their
+       rollbacks is compared with the reference model, which keeps the tail
+       states, and tail_sat_limit clears only the saturated section.
    * - R7
      - A shadow write between the region test and the boundary lands an
        untested pole set, and a capture overwrites a waiting commit's bank.
@@ -106,14 +118,22 @@ issues.
      - Every rollback cause needs a valid snapshot. Without one, CMD.ROLLBACK
        gets PSLVERR, a rejected proposal only returns P to A and tail
        saturation only clears its section.
-     - apb_errors (CMD.ROLLBACK without a snapshot), test_mon (MSE cause, rejected proposal and tail request, each with and without a snapshot). At the top level the proposal and tail causes wait for their units.
+     - apb_errors (CMD.ROLLBACK without a snapshot), test_mon (MSE cause,
+       rejected proposal and tail request, each with and without a snapshot),
+       adapt_recovery (a rejected proposal with a snapshot), tail_sat_limit
+       (tail saturation without and with a snapshot). A rejected proposal
+       without a snapshot is not covered at the top level.
    * - S3
      - After a +2 slip, FFE tap 1 also needs the newest sample, which the
        schedule leaves no time for.
      - high
      - The one-sided cubic rule covers the tap 1 interpolant too:
        b(n) - b(n_k - K) > K - t selects it for tap t.
-     - Rule in the specification. The test waits for timing recovery.
+     - test_tr (every interpolant value and hand-out cycle against a model of
+       the one-sided rule, with slips of both signs), tr_slip in builds 0_1_1
+       and 1_1_1, where the reference model applies the same rule.
+       tr_cursor_slips, written for this case with a late cursor, is a known
+       failure.
    * - S4
      - Lock drops on its hysteresis before the MSE reaches the rollback
        threshold, so the MSE cause never fires.
