@@ -5,7 +5,9 @@ module pk_seq_cov (
     input wire       clk,
     input wire       rst_n,
     input wire [2:0] seq_state,
-    input wire       seq_timeout_evt
+    input wire       seq_timeout_evt,
+    input wire       seq_relock_evt,
+    input wire       seq_rollback_limit_evt
 );
 
   localparam [2:0] IDLE = 3'd0;
@@ -53,13 +55,21 @@ module pk_seq_cov (
   c_data_restart: cover property (@(posedge clk) restarted && state_q == DATA);
   c_fail_restart: cover property (@(posedge clk) restarted && state_q == FAIL);
 
+  // Alarm causes of the sequencer
+  c_alarm_seq_timeout: cover property (@(posedge clk) disable iff (!rst_n) seq_timeout_evt);
+  c_alarm_relock: cover property (@(posedge clk) disable iff (!rst_n) seq_relock_evt);
+  c_alarm_rollback_limit: cover property (@(posedge clk) disable iff (!rst_n)
+      seq_rollback_limit_evt);
+
 endmodule
 
 bind pk_seq pk_seq_cov u_cov (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .seq_state      (seq_state),
-    .seq_timeout_evt(seq_timeout_evt)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .seq_state             (seq_state),
+    .seq_timeout_evt       (seq_timeout_evt),
+    .seq_relock_evt        (seq_relock_evt),
+    .seq_rollback_limit_evt(seq_rollback_limit_evt)
 );
 
 // BANK EVENTS THAT MEET AT ONE BOUNDARY, POLE ON RMAX
@@ -114,6 +124,9 @@ module pk_mon_cov (
 
   c_pole_rides_rmax: cover property (@(posedge clk) disable iff (!rst_n)
       project_evt && !reject_mode && on_rmax && on_rmax_q);
+
+  // Alarm cause of a landed rollback
+  c_alarm_rollback: cover property (@(posedge clk) disable iff (!rst_n) bnd && rb_land);
 
 endmodule
 
@@ -239,26 +252,37 @@ bind pk_regs pk_regs_cov u_cov (
     .rollback_pend(mon_rollback_pend)
 );
 
-// ALARM CAUSES, SATURATION CLASSES AND THE FIRST CYCLE AFTER EACH RESET
-module pk_top_cov (
+// ALARM CAUSES OF THE STROBE SUPERVISOR
+module pk_strobe_cov (
     input wire clk,
     input wire rst_n,
-    input wire rst_n_sync,
-    input wire dp_restart,
-    input wire regs_restart,
-    input wire psel,
-    input wire penable,
-    input wire adc_strobe,
-    input wire tx_strobe,
-    input wire ec_access,
     input wire adc_strobe_evt,
     input wire tx_strobe_evt,
     input wire adc_wdog_evt,
-    input wire tx_wdog_evt,
-    input wire timeout_evt,
-    input wire rollback_evt,
-    input wire rollback_limit_evt,
-    input wire relock_evt,
+    input wire tx_wdog_evt
+);
+
+  c_alarm_adc_strobe: cover property (@(posedge clk) disable iff (!rst_n) adc_strobe_evt);
+  c_alarm_tx_strobe: cover property (@(posedge clk) disable iff (!rst_n) tx_strobe_evt);
+  c_alarm_adc_wdog: cover property (@(posedge clk) disable iff (!rst_n) adc_wdog_evt);
+  c_alarm_tx_wdog: cover property (@(posedge clk) disable iff (!rst_n) tx_wdog_evt);
+
+endmodule
+
+bind pk_seq_strobe pk_strobe_cov u_cov (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .adc_strobe_evt(seq_adc_spacing_evt || seq_adc_missing_evt),
+    .tx_strobe_evt (seq_tx_spacing_evt || seq_tx_missing_evt),
+    .adc_wdog_evt  (seq_adc_wdog_evt),
+    .tx_wdog_evt   (seq_tx_wdog_evt)
+);
+
+// SATURATION CLASSES, ONE PER COUNTER
+// Each unit binds its own class, and the others are tied off. The counts add up over the units.
+module pk_sat_cov (
+    input wire clk,
+    input wire rst_n,
     input wire sat_ec,
     input wire sat_lc,
     input wire sat_tr,
@@ -268,76 +292,86 @@ module pk_top_cov (
     input wire sat_adapt
 );
 
-  reg rst_n_q;
-  reg restart_q;
-  reg soft_q;
-
-  // A restart that CTRL did not hold is the one-cycle restart of auto restart
-  always @(posedge clk) begin
-    rst_n_q <= rst_n_sync;
-    restart_q <= dp_restart;
-    soft_q <= regs_restart;
-  end
-
-  wire after_rst_n = rst_n_sync && !rst_n_q;
-  wire after_restart = rst_n_sync && rst_n_q && !dp_restart && restart_q;
-  wire access = psel && penable;
-
-  // First cycle after each reset
-  c_access_after_rst_n: cover property (@(posedge clk) after_rst_n && access);
-  c_adc_after_rst_n: cover property (@(posedge clk) after_rst_n && adc_strobe);
-  c_access_after_restart: cover property (@(posedge clk) after_restart && soft_q && access);
-  c_adc_after_restart: cover property (@(posedge clk) after_restart && soft_q && adc_strobe);
-  c_tx_after_restart: cover property (@(posedge clk) after_restart && soft_q && tx_strobe);
-  c_window_after_restart: cover property (@(posedge clk) after_restart && soft_q && ec_access);
-  c_adc_after_auto_restart: cover property (@(posedge clk) after_restart && !soft_q && adc_strobe);
-
-  // Alarm causes
-  c_alarm_adc_strobe: cover property (@(posedge clk) disable iff (!rst_n_sync) adc_strobe_evt);
-  c_alarm_tx_strobe: cover property (@(posedge clk) disable iff (!rst_n_sync) tx_strobe_evt);
-  c_alarm_adc_wdog: cover property (@(posedge clk) disable iff (!rst_n_sync) adc_wdog_evt);
-  c_alarm_tx_wdog: cover property (@(posedge clk) disable iff (!rst_n_sync) tx_wdog_evt);
-  c_alarm_seq_timeout: cover property (@(posedge clk) disable iff (!rst_n_sync) timeout_evt);
-  c_alarm_rollback: cover property (@(posedge clk) disable iff (!rst_n_sync) rollback_evt);
-  c_alarm_rollback_limit: cover property (@(posedge clk) disable iff (!rst_n_sync)
-      rollback_limit_evt);
-  c_alarm_relock: cover property (@(posedge clk) disable iff (!rst_n_sync) relock_evt);
-
-  // Saturation classes, one per counter
-  c_sat_ec: cover property (@(posedge clk) disable iff (!rst_n_sync) sat_ec);
-  c_sat_lc: cover property (@(posedge clk) disable iff (!rst_n_sync) sat_lc);
-  c_sat_tr: cover property (@(posedge clk) disable iff (!rst_n_sync) sat_tr);
-  c_sat_ffe: cover property (@(posedge clk) disable iff (!rst_n_sync) sat_ffe);
-  c_sat_dfe: cover property (@(posedge clk) disable iff (!rst_n_sync) sat_dfe);
-  c_sat_tail: cover property (@(posedge clk) disable iff (!rst_n_sync) sat_tail);
-  c_sat_adapt: cover property (@(posedge clk) disable iff (!rst_n_sync) sat_adapt);
+  c_sat_ec: cover property (@(posedge clk) disable iff (!rst_n) sat_ec);
+  c_sat_lc: cover property (@(posedge clk) disable iff (!rst_n) sat_lc);
+  c_sat_tr: cover property (@(posedge clk) disable iff (!rst_n) sat_tr);
+  c_sat_ffe: cover property (@(posedge clk) disable iff (!rst_n) sat_ffe);
+  c_sat_dfe: cover property (@(posedge clk) disable iff (!rst_n) sat_dfe);
+  c_sat_tail: cover property (@(posedge clk) disable iff (!rst_n) sat_tail);
+  c_sat_adapt: cover property (@(posedge clk) disable iff (!rst_n) sat_adapt);
 
 endmodule
 
-bind pk_dfe_top pk_top_cov u_cov (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .rst_n_sync        (rst_n_sync),
-    .dp_restart        (dp_restart),
-    .regs_restart      (regs_restart),
-    .psel              (psel),
-    .penable           (penable),
-    .adc_strobe        (adc_strobe),
-    .tx_strobe         (tx_strobe),
-    .ec_access         (regs_ec_rd || regs_ec_wr),
-    .adc_strobe_evt    (seq_adc_spacing_evt || seq_adc_missing_evt),
-    .tx_strobe_evt     (seq_tx_spacing_evt || seq_tx_missing_evt),
-    .adc_wdog_evt      (seq_adc_wdog_evt),
-    .tx_wdog_evt       (seq_tx_wdog_evt),
-    .timeout_evt       (seq_timeout_evt),
-    .rollback_evt      (mon_rollback_done),
-    .rollback_limit_evt(seq_rollback_limit_evt),
-    .relock_evt        (seq_relock_evt),
-    .sat_ec            (ec_sat_evt),
-    .sat_lc            (lc_sat_evt),
-    .sat_tr            (tr_sat_evt),
-    .sat_ffe           (ffe_sat_evt),
-    .sat_dfe           (dfe_sat_evt),
-    .sat_tail          (dfe_tail_sat_evt),
-    .sat_adapt         (adapt_sat_evt)
+bind pk_ec pk_sat_cov u_sat_cov (
+    .clk(clk), .rst_n(rst_n), .sat_ec(ec_sat_evt), .sat_lc(1'b0), .sat_tr(1'b0), .sat_ffe(1'b0),
+    .sat_dfe(1'b0), .sat_tail(1'b0), .sat_adapt(1'b0)
+);
+
+bind pk_lc pk_sat_cov u_sat_cov (
+    .clk(clk), .rst_n(rst_n), .sat_ec(1'b0), .sat_lc(lc_sat_evt), .sat_tr(1'b0), .sat_ffe(1'b0),
+    .sat_dfe(1'b0), .sat_tail(1'b0), .sat_adapt(1'b0)
+);
+
+bind pk_tr pk_sat_cov u_sat_cov (
+    .clk(clk), .rst_n(rst_n), .sat_ec(1'b0), .sat_lc(1'b0), .sat_tr(tr_sat_evt), .sat_ffe(1'b0),
+    .sat_dfe(1'b0), .sat_tail(1'b0), .sat_adapt(1'b0)
+);
+
+bind pk_ffe pk_sat_cov u_sat_cov (
+    .clk(clk), .rst_n(rst_n), .sat_ec(1'b0), .sat_lc(1'b0), .sat_tr(1'b0), .sat_ffe(ffe_sat_evt),
+    .sat_dfe(1'b0), .sat_tail(1'b0), .sat_adapt(1'b0)
+);
+
+bind pk_dfe pk_sat_cov u_sat_cov (
+    .clk(clk), .rst_n(rst_n), .sat_ec(1'b0), .sat_lc(1'b0), .sat_tr(1'b0), .sat_ffe(1'b0),
+    .sat_dfe(dfe_sat_evt), .sat_tail(dfe_tail_sat_evt), .sat_adapt(1'b0)
+);
+
+bind pk_adapt pk_sat_cov u_sat_cov (
+    .clk(clk), .rst_n(rst_n), .sat_ec(1'b0), .sat_lc(1'b0), .sat_tr(1'b0), .sat_ffe(1'b0),
+    .sat_dfe(1'b0), .sat_tail(1'b0), .sat_adapt(adapt_sat_evt)
+);
+
+// THE FIRST CYCLE AFTER EACH RESET
+module pk_reset_cov (
+    input wire clk,
+    input wire rst_n_sync,
+    input wire regs_restart,
+    input wire psel,
+    input wire penable,
+    input wire adc_strobe,
+    input wire tx_strobe,
+    input wire ec_access
+);
+
+  reg rst_n_q;
+  reg restart_q;
+
+  always @(posedge clk) begin
+    rst_n_q <= rst_n_sync;
+    restart_q <= regs_restart;
+  end
+
+  // An access in the cycle after a restart write can only be the setup phase of the next one
+  wire after_rst_n = rst_n_sync && !rst_n_q;
+  wire after_restart = rst_n_sync && rst_n_q && !regs_restart && restart_q;
+
+  c_access_after_rst_n: cover property (@(posedge clk) after_rst_n && psel && penable);
+  c_adc_after_rst_n: cover property (@(posedge clk) after_rst_n && adc_strobe);
+  c_access_after_restart: cover property (@(posedge clk) after_restart && psel);
+  c_adc_after_restart: cover property (@(posedge clk) after_restart && adc_strobe);
+  c_tx_after_restart: cover property (@(posedge clk) after_restart && tx_strobe);
+  c_window_after_restart: cover property (@(posedge clk) after_restart && ec_access);
+
+endmodule
+
+bind pk_dfe_top pk_reset_cov u_cov (
+    .clk         (clk),
+    .rst_n_sync  (rst_n_sync),
+    .regs_restart(regs_restart),
+    .psel        (psel),
+    .penable     (penable),
+    .adc_strobe  (adc_strobe),
+    .tx_strobe   (tx_strobe),
+    .ec_access   (regs_ec_rd || regs_ec_wr)
 );

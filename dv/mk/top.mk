@@ -31,7 +31,7 @@ TOP_TESTS := \
 	apb_regs:0_0_1:31 apb_errors:0_0_1:32 apb_commit:0_0_1:33 apb_capture:0_0_1:34 \
 	reset_hard:0_0_1:41 reset_soft:0_0_1:42 \
 	strobe_offgrid:0_0_1:51 strobe_missing:0_0_1:52 strobe_stop_data:0_0_1:53 \
-	strobe_stop_agc:0_0_1:54 strobe_budget:0_0_1:55 \
+	strobe_stop_agc:0_0_1:54 strobe_budget:0_0_1:55 strobe_budget_states:0_0_1:56 \
 	bank_restart:0_0_1:61 bank_rollback_cmd:0_0_1:62 bank_rollback_mse:0_0_1:63 \
 	bank_relock:0_0_1:64 bank_rmax:0_0_1:65 \
 	main_clean:0_0_0:15 cursor_masks:0_0_0:22 apb_regs:0_0_0:35 apb_errors:0_0_0:36 \

@@ -297,6 +297,7 @@ task automatic run_test(input string name);
     "strobe_stop_data": test_strobe_stop_data();
     "strobe_stop_agc": test_strobe_stop_agc();
     "strobe_budget": test_strobe_budget();
+    "strobe_budget_states": test_strobe_budget_states();
     "bank_restart": test_bank_restart();
     "bank_rollback_cmd": test_bank_rollback_cmd();
     "bank_rollback_mse": test_bank_rollback_mse();

@@ -199,3 +199,61 @@ task automatic test_strobe_budget();
   qrd(R_ALARM_CAUSE, d);
   min_decisions = 200;
 endtask
+
+// SYNC and DATA budgets running out, the first into FAIL, the second with auto restart
+task automatic test_strobe_budget_states();
+  bit [31:0] d;
+  int state;
+  int before;
+  longint limit;
+  bit sync_fail;
+  bit data_restart;
+  src_init(4, 0.002);
+  reset_dut();
+  configure_link(8);
+
+  // four ticks are too few for a seed and its checks, so SYNC fails
+  wr(R_BUDGET_SYNC, 4);
+  start_link(600);
+  sync_fail = 0;
+  state = model.seq_state;
+  limit = cyc + 60000;
+  while (!sync_fail && cyc < limit) begin
+    @(negedge clk);
+    if (model.seq_state != state) begin
+      before = state;
+      state = model.seq_state;
+      sync_fail = (before == SEQ_SYNC) && (state == SEQ_FAIL);
+      if (state == SEQ_FAIL && !sync_fail) fail($sformatf("FAIL entered from state %0d", before));
+    end
+  end
+  if (!sync_fail) fail("the SYNC budget never ran out");
+  wait_cycles(40);
+  read_status(d);
+  qrd(R_ALARM_CAUSE, d);
+
+  // no lock in DATA, so its budget runs out and auto restart starts again in AGC
+  wr(R_CTRL, CTRL_HOLD);
+  wr(R_ALARM_CAUSE, 32'hFF);
+  wr(R_BUDGET_SYNC, 0);
+  wr(R_THR_LOCK_ON, 0);
+  wr(R_BUDGET_DATA, 25);
+  start_link(600, CTRL_RUN | (32'd1 << CTRL_AUTO_RESTART));
+  data_restart = 0;
+  state = model.seq_state;
+  limit = cyc + 60000;
+  while (!data_restart && cyc < limit) begin
+    @(negedge clk);
+    if (model.seq_state != state) begin
+      before = state;
+      state = model.seq_state;
+      data_restart = (before == SEQ_DATA) && (state == SEQ_IDLE || state == SEQ_AGC);
+    end
+  end
+  if (!data_restart) fail("the DATA budget never ran out");
+  wait_decisions(60);
+  read_status(d);
+  qrd(R_ALARM_CAUSE, d);
+  read_monitors();
+  min_decisions = 100;
+endtask
