@@ -233,6 +233,9 @@ per-landing run.
    * - strobe_offgrid, strobe_missing, strobe_stop_data, strobe_stop_agc, strobe_budget
      - off-grid and missing strobes, stopped strobes in AGC and in DATA,
        watchdogs, counters, alarm, lock drop and budget expiry
+   * - strobe_budget_states
+     - a SYNC budget too short for the PRBS checks, which ends in FAIL, then a
+       DATA budget without lock under auto restart, which starts again in AGC
    * - bank_restart
      - commits, captures and cursor writes while restart is held
    * - bank_rollback_cmd, bank_rollback_mse, bank_relock
@@ -274,6 +277,43 @@ per-landing run.
    * - tr_drift
      - a run at 200 ppm with FFE tracking, the FFE read by capture, cursor tap
        fixed and tap centroid bounded
+   * - adapt_startup
+     - blind start on a benign channel from a single cursor tap committed
+       during restart: AGC, two-level BLIND adaptation, PRBS synchronization,
+       TRAIN with the tail gains and then the poles, hand-over, lock and
+       tracking in DATA, with the adapted bank read back by captures
+   * - tails_fixed
+     - float64 banks with their tail gains and poles on the worst channel,
+       section enables and start counts changed around every boundary offset
+   * - adapt_recovery
+     - the transformer corner of the channel steps down (case
+       ch04_hp300), pole tracking in reject mode drives the first pole past a
+       low rmax, the proposal is rejected at its boundary, the snapshot bank
+       lands at the next one and lock returns within 2,000 decisions
+   * - adapt_project
+     - the same channel in project mode, so the adapted pole rides rmax
+   * - adapt_biquad_merge
+     - biquad poles committed at a repeated real root, next to it as a complex
+       pair and as distinct real roots, each adapted from there
+   * - adapt_impulse_handover
+     - an impulse burst in the last symbols of TRAIN, with the freeze on
+   * - adapt_commit_rollback
+     - a commit written while the rollback of a rejected proposal is armed,
+       which resolves one boundary after the rollback
+   * - tail_sat_limit
+     - a biquad with a repeated root close to one and no gain, whose state
+       reaches TAIL_CFG.SAT_LIMIT, first without a snapshot and then with one,
+       which rolls back at the next boundary
+   * - adapt_freeze, adapt_gears
+     - impulse bursts against FREEZE.THR and FREEZE.HOLD, and short gear tables
+       with a gear of zero length, with every group adapting
+   * - adapt_startup_inverted
+     - a cold start with the cursor tap upside down, so the first PRBS seed
+       is dropped, SYNC locks on the inverted polarity and TRAIN turns the
+       tap over
+   * - tail_bq_shift
+     - a biquad with a double root at 0.998 and no output, at biquad input
+       shifts 0 and 15, then the gains and poles adapting at shift 15
 
 Accuracy and convergence
 ------------------------
@@ -423,43 +463,109 @@ symbols, so hand-over (near symbol 17,000) comes before its data starts. Pole
 steps of 2^-21 in gear 1 made the biquad of ch15 diverge in the float model, so
 the pole gears keep a factor of two from that.
 
-   * - adapt_startup
-     - blind start on a benign channel from a single cursor tap committed
-       during restart: AGC, two-level BLIND adaptation, PRBS synchronization,
-       TRAIN with the tail gains and then the poles, hand-over, lock and
-       tracking in DATA, with the adapted bank read back by captures
-   * - tails_fixed
-     - float64 banks with their tail gains and poles on the worst channel,
-       section enables and start counts changed around every boundary offset
-   * - adapt_recovery
-     - the transformer corner of the channel steps down (case
-       ch04_hp300), pole tracking in reject mode drives the first pole past a
-       low rmax, the proposal is rejected at its boundary, the snapshot bank
-       lands at the next one and lock returns within 2,000 decisions
-   * - adapt_project
-     - the same channel in project mode, so the adapted pole rides rmax
-   * - adapt_biquad_merge
-     - biquad poles committed at a repeated real root, next to it as a complex
-       pair and as distinct real roots, each adapted from there
-   * - adapt_impulse_handover
-     - an impulse burst in the last symbols of TRAIN, with the freeze on
-   * - adapt_commit_rollback
-     - a commit written while the rollback of a rejected proposal is armed,
-       which resolves one boundary after the rollback
-   * - tail_sat_limit
-     - a biquad with a repeated root close to one and no gain, whose state
-       reaches TAIL_CFG.SAT_LIMIT, first without a snapshot and then with one,
-       which rolls back at the next boundary
-   * - adapt_freeze, adapt_gears
-     - impulse bursts against FREEZE.THR and FREEZE.HOLD, and short gear tables
-       with a gear of zero length, with every group adapting
-   * - adapt_startup_inverted
-     - a cold start with the cursor tap upside down, so the first PRBS seed
-       is dropped, SYNC locks on the inverted polarity and TRAIN turns the
-       tap over
-   * - tail_bq_shift
-     - a biquad with a double root at 0.998 and no output, at biquad input
-       shifts 0 and 15, then the gains and poles adapting at shift 15
+Coverage
+--------
+
+Every simulation build of the RTL is compiled with Verilator's line and user
+coverage (``--coverage-line --coverage-user``): the five top-level builds and
+every unit testbench. Each CI run writes its own database next to its log.
+``make coverage`` merges them with ``verilator_coverage``, writes the annotated
+RTL to ``build/coverage/annotated`` and the report to
+``build/coverage/report.txt``, which ``dv/coverage/pk_coverage.py`` reads from
+the lcov file that ``verilator_coverage --write-info`` makes. ``COVERAGE=0``
+builds without coverage, as the mutant copies do.
+
+Only files under ``rtl/`` count. ``dv/coverage/pk_coverage.vlt`` turns line
+and branch points off in the testbench, the model and the checkers, which keep
+their cover properties. We count as Verilator attaches points:
+
+* A line is a source line with a line or branch point: a statement of an
+  always block, a case item or a conditional operator. A continuous assignment
+  without a conditional operator carries none.
+* A branch is one arm of an if, with or without its else, or of a conditional
+  operator.
+
+The target fails when a run's database is missing or unreadable, when a test
+target lists no coverage data, when the lines or the branches of the RTL as a
+whole are below 90 %, when an exclusion no longer finds its line, and when a
+cover point is missed without a reason. A unit below 90 % is flagged in the
+report. Every exclusion is a row of ``dv/coverage/exclusions.txt`` with its
+reason, and a line is placed by its text, so it follows edits above it.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties in
+``dv/chk/pk_cover.sv``. Each is bound to the unit that sees its event, so unit
+and top-level runs both count. The count is the number of cycles in which the
+point held, summed over instances, builds and runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cover points
+     - condition
+   * - sequencer transitions
+     - c_idle_agc, c_agc_blind, c_blind_sync, c_sync_train, c_train_data
+     - the walk through the states
+   * -
+     - c_agc_fail to c_data_fail
+     - a budget runs out in AGC, BLIND, SYNC, TRAIN or DATA
+   * -
+     - c_agc_auto to c_data_auto
+     - the same with CTRL.AUTO_RESTART, back to IDLE
+   * -
+     - c_agc_restart to c_fail_restart
+     - restart from AGC, BLIND, SYNC, TRAIN, DATA or FAIL
+   * - alarm causes
+     - c_alarm_adc_strobe, c_alarm_tx_strobe, c_alarm_adc_wdog,
+       c_alarm_tx_wdog, c_alarm_seq_timeout, c_alarm_rollback,
+       c_alarm_rollback_limit, c_alarm_relock
+     - the event that sets each bit of ALARM_CAUSE
+   * - saturation classes
+     - c_sat_ec, c_sat_lc, c_sat_tr, c_sat_ffe, c_sat_dfe, c_sat_tail,
+       c_sat_adapt
+     - a saturation counted in CNT_SAT_EC, CNT_SAT_LC and so on
+   * - bank events at one boundary
+     - c_rmax_rollback, c_rmax_capture, c_rmax_proposal, c_rmax_snapshot,
+       c_rollback_commit, c_rollback_capture, c_rollback_proposal,
+       c_rollback_snapshot, c_commit_proposal, c_commit_snapshot,
+       c_capture_proposal, c_capture_snapshot, c_proposal_snapshot
+     - both events of a pair of the event table at one boundary. For a
+       rollback and a commit the commit is due and waits, for a rollback and
+       a snapshot C is discarded. A commit never meets an rmax change or a
+       capture, because each gets PSLVERR while the other is pending.
+   * -
+     - c_rollback_merge
+     - a rollback requested while another is armed
+   * - pole on rmax
+     - c_pole_rides_rmax
+     - in project mode, a projected proposal lands with p1 or p2 on rmax,
+       where it already was
+   * - biquad roots
+     - c_roots_merge, c_roots_split
+     - a taken proposal moves a1 and a2 from real to complex roots, and back
+   * - impulse at hand-over
+     - c_freeze_handover
+     - TRAIN passes to DATA while FREEZE holds the updates
+   * - slips at full ppm
+     - c_slip_full_positive, c_slip_full_negative
+     - a slip while the loop integrator (TR_STATUS) is beyond +180 or -180 ppm,
+       which sets the sign of the slip
+   * - APB during a rollback
+     - c_write_in_rollback, c_commit_in_rollback
+     - an APB write, and a CMD.COMMIT, while a rollback is pending
+   * - first cycle after each reset
+     - c_access_after_rst_n, c_adc_after_rst_n
+     - an APB access phase and an ADC strobe in the first cycle after rst_n
+   * -
+     - c_access_after_restart, c_adc_after_restart, c_tx_after_restart,
+       c_window_after_restart
+     - an APB transfer, an ADC strobe, a transmit strobe and an echo window
+       access in the first cycle after CTRL.RESTART clears. The transfer can
+       only be in its setup phase there, because the write that clears
+       RESTART has its access phase in the last restart cycle.
 
 Mutants
 -------

@@ -3,12 +3,16 @@
 COV_OUT := $(BUILD)/coverage
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_GOAL ?= 90
+COV_NO_RTL := channel_test  # the channel model alone
 
 .PHONY: coverage
 
 # The runs themselves are prerequisites, added after every file has listed them (Makefile).
 coverage:
 	@set -euo pipefail; mkdir -p $(COV_OUT); missing=0; \
+	for t in $(filter-out $(COV_RUNS) $(COV_NO_RTL),$(TEST_TARGETS)); do \
+	  echo "coverage: test target $$t lists no coverage data"; missing=1; \
+	done; \
 	for f in $(COV_DATA); do \
 	  if [ ! -s $$f ] || ! head -1 $$f | grep -q '^# SystemC::Coverage'; then \
 	    echo "coverage: no readable database $$f"; missing=1; \

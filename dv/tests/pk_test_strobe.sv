@@ -204,7 +204,7 @@ endtask
 task automatic test_strobe_budget_states();
   bit [31:0] d;
   int state;
-  int before;
+  int previous;
   longint limit;
   bit sync_fail;
   bit data_restart;
@@ -221,10 +221,11 @@ task automatic test_strobe_budget_states();
   while (!sync_fail && cyc < limit) begin
     @(negedge clk);
     if (model.seq_state != state) begin
-      before = state;
+      previous = state;
       state = model.seq_state;
-      sync_fail = (before == SEQ_SYNC) && (state == SEQ_FAIL);
-      if (state == SEQ_FAIL && !sync_fail) fail($sformatf("FAIL entered from state %0d", before));
+      sync_fail = (previous == SEQ_SYNC) && (state == SEQ_FAIL);
+      if (state == SEQ_FAIL && !sync_fail)
+        fail($sformatf("FAIL entered from state %0d", previous));
     end
   end
   if (!sync_fail) fail("the SYNC budget never ran out");
@@ -245,9 +246,9 @@ task automatic test_strobe_budget_states();
   while (!data_restart && cyc < limit) begin
     @(negedge clk);
     if (model.seq_state != state) begin
-      before = state;
+      previous = state;
       state = model.seq_state;
-      data_restart = (before == SEQ_DATA) && (state == SEQ_IDLE || state == SEQ_AGC);
+      data_restart = (previous == SEQ_DATA) && (state == SEQ_IDLE || state == SEQ_AGC);
     end
   end
   if (!data_restart) fail("the DATA budget never ran out");
