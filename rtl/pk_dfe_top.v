@@ -6,6 +6,7 @@ module pk_dfe_top #(
 ) (
     clk,
     rst_n,
+    test_mode,
     adc_strobe,
     adc_sample,
     tx_strobe,
@@ -34,6 +35,7 @@ module pk_dfe_top #(
   // PORTS
   input wire clk;
   input wire rst_n;
+  input wire test_mode;
   input wire adc_strobe;
   input wire [PK_ADC_W-1:0] adc_sample;
   input wire tx_strobe;
@@ -96,6 +98,8 @@ module pk_dfe_top #(
   wire                                 tr_sym_fin;
   wire [                 PK_NUM_W-1:0] tr_sym_num;
   wire                                 tr_slip_evt;
+  wire                                 tr_cur_valid;
+  wire                                 tr_cur_half;
   wire                                 tr_sat_evt;
   wire [                 PK_REG_W-1:0] tr_status;
   wire                                 ffe_valid;
@@ -230,6 +234,7 @@ module pk_dfe_top #(
   pk_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
+      .test_mode (test_mode),
       .rst_n_sync(rst_n_sync)
   );
 
@@ -275,6 +280,13 @@ module pk_dfe_top #(
           .cfg_ec       (regs_ec_cfg),
           .cfg_ec_err   (regs_ec_err),
           .cfg_ec_err_gear(regs_ec_err_gear),
+          .dec_strobe   (dec_strobe),
+          .dec_error    (dec_error),
+          .seq_state    (seq_state),
+          .ffe_coef     (ffe_coef),
+          .ffe_mask     (mon_ffe_mask),
+          .tr_cur_valid (tr_cur_valid),
+          .tr_cur_half  (tr_cur_half),
           .regs_ec_rd   (regs_ec_rd),
           .regs_ec_wr   (regs_ec_wr),
           .regs_ec_idx  (regs_ec_idx),
@@ -343,6 +355,7 @@ module pk_dfe_top #(
           .cfg_tr      (regs_tr_cfg),
           .cfg_tr_gear (regs_tr_gear),
           .cfg_tr_anchor(regs_tr_anchor),
+          .seq_state   (seq_state),
           .tr_status   (tr_status),
           .tr_ip_valid (tr_ip_valid),
           .tr_ip_value (tr_ip_value),
@@ -351,7 +364,9 @@ module pk_dfe_top #(
           .tr_sym_fin  (tr_sym_fin),
           .tr_sym_num  (tr_sym_num),
           .tr_slip_evt (tr_slip_evt),
-          .tr_sat_evt  (tr_sat_evt)
+          .tr_sat_evt  (tr_sat_evt),
+          .tr_cur_valid(tr_cur_valid),
+          .tr_cur_half (tr_cur_half)
       );
     end else begin : g_tr_bypass
       pk_tr_bypass u_tr (
@@ -370,6 +385,8 @@ module pk_dfe_top #(
       );
       assign tr_slip_evt = 1'b0;
       assign tr_sat_evt  = 1'b0;
+      assign tr_cur_valid = 1'b0;
+      assign tr_cur_half = 1'b0;
       assign tr_status   = {PK_REG_W{1'b0}};
     end
   endgenerate
@@ -482,6 +499,7 @@ module pk_dfe_top #(
       .cfg_gear_len     (regs_gear_len[PK_GEAR_LENS*PK_GEAR_LEN_W-1:0]),
       .cfg_freeze       (regs_freeze),
       .cfg_cursor       (regs_cursor),
+      .cfg_tr_free      (regs_tr_anchor[PK_TR_ANCHOR_EN]),
       .adapt_ffe_rd_num (adapt_ffe_rd_num),
       .ffe_adapt_rd_data(ffe_adapt_rd_data),
       .adapt_wr_en      (adapt_wr_en),
