@@ -73,7 +73,10 @@ bind pk_seq pk_seq_cov u_cov (
 );
 
 // BANK EVENTS THAT MEET AT ONE BOUNDARY, POLE ON RMAX
-module pk_mon_cov (
+module pk_mon_cov #(
+    parameter integer WORD_W = 24,
+    parameter integer RMAX_W = 22
+) (
     input wire        clk,
     input wire        rst_n,
     input wire        bnd,
@@ -90,9 +93,9 @@ module pk_mon_cov (
     input wire        snap_full,
     input wire        project_evt,
     input wire        reject_mode,
-    input wire [21:0] rmax,
-    input wire [23:0] p1,
-    input wire [23:0] p2
+    input wire [RMAX_W-1:0] rmax,
+    input wire [WORD_W-1:0] p1,
+    input wire [WORD_W-1:0] p2
 );
 
   wire snap = snap_take || snap_promote;
@@ -115,9 +118,10 @@ module pk_mon_cov (
   c_rollback_merge: cover property (@(posedge clk) disable iff (!rst_n) rb_armed && !rb_land && rb_req);
 
   // A projected proposal lands with a first-order pole that was on rmax already
-  wire [23:0] p1_mag = p1[23] ? -p1 : p1;
-  wire [23:0] p2_mag = p2[23] ? -p2 : p2;
-  wire on_rmax = (p1_mag == {2'b00, rmax}) || (p2_mag == {2'b00, rmax});
+  wire [WORD_W-1:0] p1_mag = p1[WORD_W-1] ? -p1 : p1;
+  wire [WORD_W-1:0] p2_mag = p2[WORD_W-1] ? -p2 : p2;
+  wire [WORD_W-1:0] rmax_word = {{(WORD_W - RMAX_W) {1'b0}}, rmax};
+  wire on_rmax = (p1_mag == rmax_word) || (p2_mag == rmax_word);
   reg on_rmax_q;
 
   always @(posedge clk) on_rmax_q <= on_rmax;
@@ -130,7 +134,10 @@ module pk_mon_cov (
 
 endmodule
 
-bind pk_mon pk_mon_cov u_cov (
+bind pk_mon pk_mon_cov #(
+    .WORD_W(WORD_W),
+    .RMAX_W(RMAX_W)
+) u_cov (
     .clk         (clk),
     .rst_n       (rst_n),
     .bnd         (mon_bnd),
@@ -148,8 +155,8 @@ bind pk_mon pk_mon_cov u_cov (
     .project_evt (evt_project),
     .reject_mode (cfg_reject_mode),
     .rmax        (mon_rmax),
-    .p1          (mon_bank_a[PK_BK_P1*PK_WORD_W+:PK_WORD_W]),
-    .p2          (mon_bank_a[PK_BK_P2*PK_WORD_W+:PK_WORD_W])
+    .p1          (mon_bank_a[PK_BK_P1*WORD_W+:WORD_W]),
+    .p2          (mon_bank_a[PK_BK_P2*WORD_W+:WORD_W])
 );
 
 // BIQUAD ROOTS AND THE HAND-OVER UNDER FREEZE

@@ -23,9 +23,8 @@ def unit_of(path):
 
 
 def read_info(path):
-    """DA and BRDA records of every rtl/ file of an lcov file written by verilator_coverage."""
+    """DA records of every rtl/ file of an lcov file written by verilator_coverage."""
     lines = defaultdict(dict)
-    branches = defaultdict(dict)
     current = None
     for number, text in enumerate(Path(path).read_text().splitlines(), 1):
         if text.startswith("SF:"):
@@ -35,20 +34,17 @@ def read_info(path):
             if current:
                 line, count = text[3:].split(",")[:2]
                 lines[current][int(line)] = lines[current].get(int(line), 0) + int(count)
-        elif text.startswith("BRDA:"):
-            if current:
-                line, block, branch, count = text[5:].split(",")
-                key = (int(line), block, branch, len(branches[current]))
-                branches[current][key] = 0 if count == "-" else int(count)
-        elif text in ("end_of_record", "TN:verilator_coverage") or text.startswith(("BRF:", "BRH:", "LF:", "LH:", "TN:")):
+        elif text == "end_of_record" or text.startswith(("BRDA:", "BRF:", "BRH:", "LF:", "LH:", "TN:")):
             pass
         elif text:
             sys.exit(f"coverage: {path} line {number} not understood: {text}")
-    return lines, branches
+    return lines
 
 
-def read_user_points(path):
-    """Cover property and covergroup counts, summed over instances and builds."""
+def read_points(path):
+    """Branch points of rtl/ files and cover points, each summed over instances and builds.
+    A branch is one source branch, whichever instance or parameter set took it."""
+    branches = defaultdict(lambda: defaultdict(int))
     points = defaultdict(int)
     for number, text in enumerate(Path(path).read_text(errors="replace").splitlines(), 1):
         if not text.startswith("C '"):
@@ -58,12 +54,18 @@ def read_user_points(path):
             sys.exit(f"coverage: {path} line {number} not understood")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
         kind = fields.get("t")
-        if kind == "user":
-            module = fields.get("page", "").split("/", 1)[-1]
-            points[f"{module}.{fields.get('o', '?')}"] += int(match.group(2))
+        count = int(match.group(2))
+        if kind == "branch":
+            name = re.search(r"(?:^|/)(rtl/[^/]+\.v)$", fields.get("f", ""))
+            if name:
+                key = (int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+                branches[name.group(1)][key] += count
+        elif kind == "user":
+            module = fields.get("page", "").split("/", 1)[-1].split("__")[0]
+            points[f"{module}.{fields.get('o', '?')}"] += count
         elif kind == "covergroup":
-            points[fields.get("h", "?")] += int(match.group(2))
-    return points
+            points[fields.get("h", "?")] += count
+    return branches, points
 
 
 def read_exclusions(path):
@@ -111,8 +113,8 @@ def main():
     parser.add_argument("--uncovered", required=True)
     args = parser.parse_args()
 
-    lines, branches = read_info(args.info)
-    points = read_user_points(args.dat)
+    lines = read_info(args.info)
+    branches, points = read_points(args.dat)
     excluded, cover_reasons = read_exclusions(args.exclusions)
     failures = []
 
@@ -137,7 +139,7 @@ def main():
     for name in sorted(lines):
         skip = dropped.get(name, set())
         file_lines = {k: v for k, v in lines[name].items() if k not in skip}
-        file_branches = {k: v for k, v in branches[name].items() if k[0] not in skip}
+        file_branches = {k: v for k, v in branches.get(name, {}).items() if k[0] not in skip}
         counts = [sum(1 for v in file_lines.values() if v > 0), len(file_lines),
                   sum(1 for v in file_branches.values() if v > 0), len(file_branches)]
         for key in (name, "unit " + unit_of(name), "all"):

@@ -5,7 +5,7 @@ REGS_CONFIGS ?= 0_0_1 0_0_0 1_0_1
 REGS_SEED ?= 1
 REGS_CC ?= gcc
 
-REGS_SRC := rtl/pk_regs.v rtl/pk_regs_shadow.v rtl/pk_regs_cnt.v \
+REGS_SRC := rtl/pk_regs.v rtl/pk_regs_shadow.v rtl/pk_regs_cnt.v dv/tb/pk_tb_coverage.cpp \
 	dv/chk/pk_regs_chk.sv dv/unit/regs/tb_pk_regs.sv
 REGS_DEPS := $(REGS_SRC) $(wildcard rtl/include/*.vh) dv/mk/regs.mk $(COV_DEPS)
 REGS_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-WIDTHEXPAND \

@@ -8,6 +8,7 @@ module tb_pk_regs;
   parameter integer RANDOM_CYCLES = 40000;
 
   import "DPI-C" function void exit(input int code);
+  import "DPI-C" function void pk_tb_write_coverage();
 
   // CONSTANTS
   localparam integer HALF = 5;
@@ -2146,6 +2147,7 @@ module tb_pk_regs;
 
     $display("%0d passed, %0d failed", n_pass, n_fail);
     $fflush();
+    pk_tb_write_coverage();
     exit((n_fail == 0) ? 0 : 1);
   end
 

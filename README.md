@@ -70,13 +70,14 @@ what does not work yet.
 | dv/python/ | channel set generator, float64 models and the accuracy report |
 | dv/tests/cases/ | generated channel set, coefficient banks, float64 result tables and link settings |
 | dv/mutants/ | mutant draw and run scripts and the mutant table |
+| dv/coverage/ | coverage report script, coverage waiver of the testbench and the exclusions with their reasons |
 | doc/ | specification, design review, verification notes and known issues |
 | syn/ | elaboration check, the ASAP7 flow configuration and SDC, and the report check |
 | sw/include/ | register header for software |
 
 ## Running
 
-The test command is `make lint elab test mutants`. `.ci/run` installs SciPy
+The test command is `make lint elab test mutants coverage`. `.ci/run` installs SciPy
 with pip and ccache with apt, and runs these targets in one make on every core
 of the machine, the five top-level builds first. They need Verilator 5.052,
 slang, Yosys with read_slang, GNU make, flock, gcc and Python 3 with NumPy and
@@ -88,6 +89,7 @@ SciPy. Without ccache the builds run uncached.
 | `make elab` | Yosys reads each shipped build and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | unit tests, top-level tests of every build and the short accuracy and convergence runs, fixed seeds, assertions on, random initial state |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
+| `make coverage` | merges the coverage databases of every test run and reports line and branch coverage of the RTL per unit and the cover points of the test plan (`COVERAGE=0` builds without coverage) |
 | `make accuracy`, `make convergence` | the full target runs against the float64 tables, outside CI |
 | `make test_top_long` | the long echo and timing runs, outside CI |
 | `make synth`, `make pnr` | the stock OpenROAD flow on ASAP7 (see `doc/physical.rst`) |
@@ -120,6 +122,6 @@ not measured (see `doc/known_issues.rst`).
 - `doc/interface.rst`: the specification of ports, timing, formats, banks,
   adaptation, echo canceller, timing recovery, sequencer and registers.
 - `doc/design_review.rst`: review findings and the tests that cover them.
-- `doc/verification.rst`: testbench, tests, accuracy runs and mutants.
+- `doc/verification.rst`: testbench, tests, accuracy runs, coverage and mutants.
 - `doc/physical.rst`: synthesis and layout flow, constraints and results.
 - `doc/known_issues.rst`: open issues, missing features and missed targets.
