@@ -79,8 +79,7 @@ Missed or unmeasured targets
   Acquisition from a phase offset (tr_acquire_phase, build 0_1_1), from
   +200 ppm (tr_acquire_fast) and slips at full ppm with the tail sections on
   (tr_slip) pass, the last two in both timing builds.
-* Coverage (90 % of lines and branches) and the place and route run
-  (``make pnr``) have not been run.
+* The place and route run (``make pnr``) has not been run.
 * Timing after routing. ``make synth`` placed build 1_1_1 from the RTL before
   the sign-error canceller update and the biquad input shift with a setup
   slack of +0.86 ps and a hold slack of +31.1 ps at the worst of the two
@@ -138,6 +137,25 @@ Verification gaps
   minutes it aims at. Most of it is the Verilator generation and C++
   compilation of the five top-level builds, which need about 5 GB each in
   Verilator and take turns for that step.
+* Coverage counts what Verilator instruments. A continuous assignment
+  without a conditional operator carries no point, so its logic is measured
+  only through the lines and branches it feeds.
+* The branches that the CI runs leave open are saturation guards of counters
+  that no test runs to their end (the verify count of SYNC, the rollback count,
+  the count of saturated tail symbols), the slot table case of the adaptation
+  engine that no lane reaches, an echo window read outside the store, and an
+  rmax change whose projected copy of A, C or G fails its retest and gets
+  zero poles. We believe the last cannot happen since the projected a1 is
+  clamped at zero (design review N5), but it is not proven. None of them is
+  excluded.
+* The cover points of alarm causes and saturation classes are taken at the
+  unit that raises the event, so unit tests count for them as well as the
+  top-level runs. A saturation class is one of the seven counters, not one of
+  the ten signals of the saturation table. The slip cover points take the sign
+  of a slip from the loop integrator beyond 180 ppm, not from its advance.
+* Every simulation build carries coverage. It adds about 5 % to the
+  compilation of a unit testbench, 15 % to the CPU time of a top-level build
+  and 9 % to the CPU time of a top-level run.
 * The region proof (``make formal``, mon_region) runs at 6-bit poles and a
   4-bit rmax, and it assumes the refusals of pk_regs and the proposal contract
   of pk_adapt instead of including them. A run at 8-bit poles with 6 fraction

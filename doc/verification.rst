@@ -852,5 +852,4 @@ cycle counts far more than one that checks every transaction.
 Not run yet
 -----------
 
-* Coverage.
 * Most of the long runs of ``make test_top_long`` (see the known issues).
