@@ -741,7 +741,9 @@ when the sequencer state in its dec_strobe cycle has a code from STATE to 5
 out since. The switch happens at the end of the dec_strobe cycle of the
 decision that brings the count to 64 AFTER, or of the first counting decision
 when AFTER = 0. From then until restart or reset the symbol-error source is in
-force. STATE = 0 keeps the residual source for good, which is the reset value.
+force. Sample m uses the source in force in cycle a_m + 1, so the first sample
+updated from a symbol error is d_k of that decision (see "Decision samples"),
+and it uses that decision. STATE = 0 keeps the residual source for good, which is the reset value.
 Each decision is counted under EC_ERR as it stands in its dec_strobe cycle, so
 a write with its access phase before that cycle applies to it.
 
