@@ -20,18 +20,24 @@ because the loop pulls in too slowly at 200 ppm:
   (decision 451 on 0_1_1) while the loop integrator has reached only about
   -40 ppm, and the integrator then moves with a time constant of about 512
   decisions (KP 10, KI 19), so it stands at -64.7 ppm when the test checks it.
-  The test follows the start-up of "Loop and adaptation" (KI of 31 until SYNC,
-  then 19, and no FFE update before TRAIN), but the rule there that the loop
-  holds the far end's frequency by the end of SYNC cannot be met with it,
-  because SYNC lasts about 31 decisions (at most about 270). Once the FFE
-  adapts it absorbs part of the phase error, and the integrator moves only
-  with what is left. A KI of 17 made tr_slip fail, and holding the FFE fixed
-  until DATA took the integrator to -186 ppm but lost lock at decision 2,392.
-  The loop start-up needs a faster acquisition gear or a longer frequency
-  phase before TRAIN.
+  The test follows the former start-up (KI of 31 until SYNC, then 19, and no
+  FFE update before TRAIN), with which the loop cannot hold the far end's
+  frequency by the end of SYNC, because SYNC lasts about 31 decisions (at
+  most about 270). Once the FFE adapts it absorbs part of the phase error, and
+  the integrator moves only with what is left. A KI of 17 made tr_slip fail,
+  and holding the FFE fixed until DATA took the integrator to -186 ppm but
+  lost lock at decision 2,392.
 * tr_cursor_slips (0_1_1 and 1_1_1). At -200 ppm the phase error grows to
   about 0.15 sample while the integrator crawls, and lock drops (cycle 34,948
   on 1_1_1). With cursor 0 the link does not get past SYNC.
+
+The cause of the difference between the two signs and its fix, the loop gears
+and the reference-path anchor of the timing loop, are in the specification
+("Loop gears", "Anchor" and "Start-up with timing recovery") and in the RTL.
+With TR_GEAR and TR_ANCHOR at their reset values the loop behaves as before,
+so these tests, which still follow the former start-up, fail as before. They
+wait for the reference model of the gears and the anchor and for their
+rewrite to the new start-up.
 
 An error offset after lock that came with runs of equal training symbols, and
 dropped lock in tr_slip and tr_acquire_fast, was the test set-up. The timing
@@ -73,8 +79,8 @@ Missed or unmeasured targets
   Acquisition from a phase offset (tr_acquire_phase, build 0_1_1), from
   +200 ppm (tr_acquire_fast) and slips at full ppm with the tail sections on
   (tr_slip) pass, the last two in both timing builds.
-* Coverage (90 % of lines and branches), the SymbiYosys proofs and the place
-  and route run (``make pnr``) have not been run.
+* Coverage (90 % of lines and branches) and the place and route run
+  (``make pnr``) have not been run.
 * Timing after routing. ``make synth`` placed build 1_1_1 from the RTL before
   the sign-error canceller update and the biquad input shift with a setup
   slack of +0.86 ps and a hold slack of +31.1 ps at the worst of the two
@@ -102,10 +108,17 @@ Design limits
   PAM-8 decisions still saturates on about 70 % of symbols at a double root of
   0.999 with a shift of 15, so merged roots between about 0.998 and the default
   rmax (1 - 2^-12) remain beyond the range of the sensitivities.
-* With TR_ENABLE = 1 the cursor FFE tap and the DFE tap b1 are never adapted,
-  and software starts the loop with TR_CFG.KI = 31 until SYNC. Both are needed
-  to keep the loop and the FFE from drifting together ("Loop and adaptation"
-  in the specification). The timing tests keep the whole DFE fixed.
+* The cold start of the timing builds with every tap adapting (TR_GEAR and
+  TR_ANCHOR on) is shown only in the float64 timing model (``make
+  float_timing``), not yet at the top level, where the timing tests keep the
+  whole DFE fixed and, without the anchor, the cursor FFE tap and b1 stay
+  held. In the float64 model the loop holds the phase from BLIND on, but the
+  integrator is still up to 130 ppm off at the end of SYNC and settles within
+  20 ppm only after up to 26,000 decisions, where the architecture asks that
+  the loop hold the far end's frequency before the FFE adapts in TRAIN. The
+  acquisition gear cannot take up the offset in AGC, because the single
+  cursor tap leaves the eye closed, and the blind FFE moves the zero of the
+  equalized detector while it opens the eye.
 * A one-tap start with a looser PRBS mismatch limit (TRAIN_CFG.MISMATCH of 96)
   can synchronize to the wrong shift of the PRBS, so the limit must stay near
   the value the specification gives.
@@ -125,6 +138,14 @@ Verification gaps
   minutes it aims at. Most of it is the Verilator generation and C++
   compilation of the five top-level builds, which need about 5 GB each in
   Verilator and take turns for that step.
+* The region proof (``make formal``, mon_region) runs at 6-bit poles and a
+  4-bit rmax, and it assumes the refusals of pk_regs and the proposal contract
+  of pk_adapt instead of including them. A run at 8-bit poles with 6 fraction
+  bits did not finish its induction within 6 minutes. The full-width
+  arithmetic is covered by simulation only.
+* The sequencer bound (seq_live) holds up to the first lock and for non-zero
+  budgets only. After the first lock the DATA budget stops by design, and a
+  zero budget has no limit.
 * The mutant rows of logic added after the draw (M32 to M34, M40, M41, M50 to
   M54) were chosen by hand on that logic, not drawn by ``dv/mutants/draw.sh``.
 

@@ -6,6 +6,7 @@ module pk_dfe_top #(
 ) (
     clk,
     rst_n,
+    test_mode,
     adc_strobe,
     adc_sample,
     tx_strobe,
@@ -34,6 +35,7 @@ module pk_dfe_top #(
   // PORTS
   input wire clk;
   input wire rst_n;
+  input wire test_mode;
   input wire adc_strobe;
   input wire [PK_ADC_W-1:0] adc_sample;
   input wire tx_strobe;
@@ -232,6 +234,7 @@ module pk_dfe_top #(
   pk_rst_sync u_rst_sync (
       .clk       (clk),
       .rst_n     (rst_n),
+      .test_mode (test_mode),
       .rst_n_sync(rst_n_sync)
   );
 
@@ -352,6 +355,7 @@ module pk_dfe_top #(
           .cfg_tr      (regs_tr_cfg),
           .cfg_tr_gear (regs_tr_gear),
           .cfg_tr_anchor(regs_tr_anchor),
+          .seq_state   (seq_state),
           .tr_status   (tr_status),
           .tr_ip_valid (tr_ip_valid),
           .tr_ip_value (tr_ip_value),
@@ -495,6 +499,7 @@ module pk_dfe_top #(
       .cfg_gear_len     (regs_gear_len[PK_GEAR_LENS*PK_GEAR_LEN_W-1:0]),
       .cfg_freeze       (regs_freeze),
       .cfg_cursor       (regs_cursor),
+      .cfg_tr_free      (regs_tr_anchor[PK_TR_ANCHOR_EN]),
       .adapt_ffe_rd_num (adapt_ffe_rd_num),
       .ffe_adapt_rd_data(ffe_adapt_rd_data),
       .adapt_wr_en      (adapt_wr_en),
