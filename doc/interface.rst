@@ -752,9 +752,12 @@ wide and never wraps, because it stops at the switch and 64 AFTER is at most
 counting decision at which the count, with that decision included, is at least
 64 AFTER. A write that lowers AFTER below the count, or that sets STATE from 0
 during DATA, therefore switches at the next counting decision. From the switch
-until restart or reset the symbol-error source is in force. Each decision is
-counted under EC_ERR as it stands in its dec_strobe cycle, so a write with its
-access phase before that cycle applies to it.
+until restart or reset the symbol-error source is in force. Sample m uses the
+source in force in cycle a_m + 1, so the first sample updated from a symbol
+error is d_k of the decision that switched (see "Decision samples"), and it
+uses that decision. Each decision is counted under EC_ERR as it stands in its
+dec_strobe cycle, so a write with its access phase before that cycle applies
+to it.
 
 We use STATE = 2 (BLIND) and AFTER = 16, so the canceller changes source 1,024
 decisions into the blind start, once the AGC has settled and the two-level
