@@ -666,32 +666,57 @@ before the subtract cycle.
 Update
 ^^^^^^
 
-When sample m is updated, every tap of its phase changes by sign-error LMS:
+Sign-error LMS updates the taps of one phase per sample. The error comes from
+one of two sources:
 
-    h[p][j] = sat(h[p][j] + sgn(r_m) * t(i_m - j) * 2^(15 - s), 24)
+* the residual r_m of the sample itself, from reset or restart until the
+  switch (see "Error source switch");
+* the sign of the symbol error of a decision, dec_error of symbol k, after the
+  switch.
 
-with sgn(0) = 0, t the level of the symbol (0 for a missing symbol) and s the
-step shift of the gear of sample m. The change is in LSBs of h (2^-23), so a
-tap moves by |t| * 2^-(s + 8), from 7 * 2^-8 at s = 0 down to 2^-23 for
-|t| = 1 at s = 15. The product is formed by shift and add, and the sum
-saturates to the S24F23 range before it is stored. The taps are
-updated six at a time. The update of taps 6q to 6q + 5 (q = 0..15) lands at
-the clock edge that ends cycle a_m + 2 + q, and v_{m+2}[j] is the value of the
-tap right after that edge. The two phases alternate, so the store serves six
-reads and six writes for the update in every cycle.
+The residual carries the far-end signal. Once the far end talks and its eye is
+open, the far end alone decides the sign of r_m and the residual source levels
+off near -23 dB of misadjustment, where the hand-over needs about -30 dB. The
+symbol error no longer contains the far-end symbols, but it sees the residual
+echo through the interpolator and the FFE, several symbols late. Its update
+therefore uses the transmit levels filtered by the FFE taps as the regressor,
+and a finer step.
+
+Both sources use the same sweep. When sample m is updated, every tap j of its
+phase p changes by
+
+    h[p][j] = sat(h[p][j] + sgn(err_m) * g_m[j] * 2^(15 - s), 24)
+
+with sgn(0) = 0 and s the step shift of the gear of sample m. With the residual
+source err_m = r_m and g_m[j] = t(i_m - j), the level of the symbol (0 for a
+missing symbol). With the symbol-error source err_m = dec_error of the symbol
+chosen for sample m and g_m[j] is -1, 0 or 1 (see "Symbol-error regressor").
+The change is in LSBs of h (2^-23), so a tap moves by |g| * 2^-(s + 8), from
+7 * 2^-8 at s = 0 down to 2^-23 for |g| = 1 at s = 15. The product is formed
+by shift and add, and the sum saturates to the S24F23 range before it is
+stored. The taps are updated six at a time. The update of taps 6q to 6q + 5
+(q = 0..15) lands at the clock edge that ends cycle a_m + 2 + q, and
+v_{m+2}[j] is the value of the tap right after that edge. The two phases
+alternate, so the store serves six reads and six writes for the update in
+every cycle.
 
 Sample m is updated when it is not missing and, in cycle a_m + 1,
-EC_CFG.ADAPT_EN is set and EC_CFG.FREEZE is clear. An EC_CFG write with its
+EC_CFG.ADAPT_EN is set, EC_CFG.FREEZE is clear and, with the symbol-error
+source, a symbol is chosen for it. An EC_CFG or EC_ERR_GEAR write with its
 access phase at or before a_m is therefore in force for sample m.
 
-Let c_m be the number of samples updated since the latest of reset, restart
-and the last sample that found ADAPT_EN clear. Sample m uses the step shift
-SH0 while c_m < 1024 LEN0, SH1 while c_m < 1024 (LEN0 + LEN1), and SH2 after
-that. FREEZE holds c_m, so adaptation resumes in the gear it left. Clearing
-ADAPT_EN starts the schedule again from gear 0.
+Let c_m be the number of samples updated since the latest of reset, restart,
+the switch and the last sample that found ADAPT_EN clear. With the residual
+source sample m uses the step shift EC_CFG.SH0 while c_m < 1024 LEN0, SH1
+while c_m < 1024 (LEN0 + LEN1), and SH2 after that, with LEN0 and LEN1 of
+EC_CFG. With the symbol-error source the same rule takes SH0, SH1, SH2, LEN0
+and LEN1 from EC_ERR_GEAR. FREEZE holds c_m, so adaptation resumes in the gear
+it left. Clearing ADAPT_EN starts the schedule of the source in force again
+from gear 0.
 
-A tap moves |t| steps per update, 4 on average over the PAM-8 levels, so
-its mean movement is about two shifts above the step of its gear.
+With the residual source a tap moves |t| steps per update, 4 on average over
+the PAM-8 levels, so its mean movement is about two shifts above the step of
+its gear. With the symbol-error source it moves one step.
 
 A sample counts once in CNT_SAT_EC if its residual or the update of any of its
 taps saturates. The count is made at the edge that ends cycle a_m + 18.
@@ -702,15 +727,193 @@ taps saturates. The count is made at the edge that ends cycle a_m + 18.
    * - cycle
      - echo canceller, sample m of phase p
    * - a_m
-     - ADC strobe
+     - ADC strobe, and dec_strobe of symbol k when d_k = m
    * - a_m + 1
-     - r_m formed, the newest transmit term added last; EC_CFG and gear taken
+     - r_m formed, the newest transmit term added last; EC_CFG, EC_ERR_GEAR,
+       the source, the gear and the symbol chosen for sample m taken
    * - a_m + 2 + q, q = 0..15
      - update of taps 6q to 6q + 5 of phase p lands at the end of the cycle
    * - a_m + 18
      - CNT_SAT_EC counts sample m
    * - a_m + 33
      - r_{m+2} formed from v_{m+2}
+
+Error source switch
+^^^^^^^^^^^^^^^^^^^
+
+EC_ERR.STATE names the sequencer state from which decisions count towards the
+switch, and EC_ERR.AFTER how many of them, in units of 64. With STATE = 0 no
+decision counts and the residual source stays in force, which is the reset
+value. With STATE from 1 to 5 a decision counts when the sequencer state in its
+dec_strobe cycle has a code from STATE to 5 (DATA). This is the state that set
+the mode of the symbol, unless a budget ran out since. The count is 14 bits
+wide and never wraps, because it stops at the switch and 64 AFTER is at most
+16,320. The switch happens at the end of the dec_strobe cycle of the first
+counting decision at which the count, with that decision included, is at least
+64 AFTER. A write that lowers AFTER below the count, or that sets STATE from 0
+during DATA, therefore switches at the next counting decision. From the switch
+until restart or reset the symbol-error source is in force. Each decision is
+counted under EC_ERR as it stands in its dec_strobe cycle, so a write with its
+access phase before that cycle applies to it.
+
+We use STATE = 2 (BLIND) and AFTER = 16, so the canceller changes source 1,024
+decisions into the blind start, once the AGC has settled and the two-level
+decisions are usable. Writes of EC_ERR do not undo a switch that has happened.
+The count and the switch are cleared by reset and restart only. EC_CFG.ADAPT_EN
+and FREEZE do not stop the count.
+
+Decision samples
+^^^^^^^^^^^^^^^^
+
+The dec_strobe of symbol k falls exactly on the grid point of an ADC sample,
+because it comes LAT + 16 K = 16 (K + 3) cycles after the strobe of the cursor
+basepoint b(n_k - K). We call that sample d_k = b(n_k - K) + K + 3. Let
+h_k = 1 when the cursor interpolant lies at least half a sample after its
+basepoint (mu(n_k - K) >= 2^31), else h_k = 0. Without timing recovery
+h_k = 0. The sample nearest the cursor interpolant is then b(n_k - K) + h_k,
+and the sample top_k = d_k - 3 + h_k sits K samples after it, near tap 0.
+
+With the symbol-error source sample m is given a symbol as follows:
+
+* the symbol k with d_k = m, if there is one;
+* else the symbol k with d_k = m - 1, if there is one;
+* else none, and sample m is not updated.
+
+Symbols are normally 32 cycles apart, so symbol k updates the phase of d_k in
+the sweep of sample d_k and the other phase in the sweep of d_k + 1. Around a
+slip (the cursor basepoint moves by 0 or 2 samples instead of 1) two symbols
+can be 16 cycles apart, and then the second phase of the older symbol is never
+updated. When they are 48 cycles apart, sample d_k + 2 is not updated.
+
+Symbol-error regressor
+^^^^^^^^^^^^^^^^^^^^^^
+
+For every transmit symbol i the canceller keeps two filtered levels, the
+transmit levels through the even and through the odd FFE taps:
+
+    F_0(i) = sum_{l=0..15} q_{2l} * t(i - l)
+    F_1(i) = sum_{l=0..15} q_{2l+1} * t(i - l)                     (exact)
+
+with q_j = floor(c_j / 2^11) (S7F4), c_j the datapath coefficient of FFE tap j
+(S18F15, the upper 18 bits of its word in bank A), and q_j = 0 for a tap that
+the FFE mask in force for the datapath disables. F_0(i) and F_1(i) are formed
+for every symbol that enters the canceller, missing ones included (t = 0),
+from bank A and the FFE mask as they stand in cycle b_{i+1} - 1, where b_{i+1}
+is the strobe cycle (or grid point) of the next symbol. They enter the
+filtered history at boundary i + 1, together with that symbol. F(i) = 0 for
+i < 0 and for every symbol before reset or restart. The products are formed
+by shift and add, and only sgn(F) is kept.
+
+Let k be the symbol chosen for sample m and h = h_k. The regressor of tap j is
+
+    g_m[j] = sgn(F_{1-h}(i_m - 2 + h - j))      when d_k = m
+    g_m[j] = sgn(F_h(i_m - 2 - j))              when d_k = m - 1
+
+Tap j' of the FFE takes the residual of sample top_k - j' when every
+interpolant lies nearest its own sample, and the samples of phase p come from
+FFE taps of one parity only, so g_m follows the path from the ADC sample
+through the interpolator and the FFE to the slicer to within half a sample.
+The regressor reaches back to symbol i_m - 112, which the canceller keeps in
+its level and filtered histories.
+
+A fixed sign per phase, or a sign taken from the FFE taps next to the cursor,
+does not follow the path on long lines. Those FFEs spread their energy over
+many taps of alternating sign, so the loop gain of such an update changes sign
+inside the band and the canceller diverges.
+
+Step of the symbol-error source
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The update of symbol k reaches the taps 16 (K + 3) cycles after the cursor
+basepoint, up to 17 symbols, and its effect on the slicer is seen only in
+later decisions. That delay cuts the loop gain at which the update stays
+stable to about 0.09 of the undelayed value, so gear 0 of EC_ERR_GEAR starts
+four shifts (a factor of 16) below the step an undelayed loop could take. In a
+float64 run of 16,000 symbols on ch33 at mu = 0.4 (see "Design basis"), gear
+shifts of 4, 6 and 8 ended at a slicer misadjustment of -21.8 dB, and -20.9 dB
+with the full delay, while 8, 10 and 12 ended at -46.9 and -47.1 dB.
+
+We use EC_ERR_GEAR = 0x0E02_CA80: SH0 8 for 2,048 updated samples (1,024
+symbols), SH1 10 up to 16,384, then SH2 12.
+
+Special cases
+^^^^^^^^^^^^^
+
+* Freeze. EC_CFG.FREEZE stops the updates of both sources and holds c_m. The
+  switch count goes on. The freeze of the adaptation engine (FREEZE.THR) does
+  not apply to the canceller.
+* Impulse burst. A symbol moves a tap by one step at most, whatever the size
+  of its error, so a burst of B symbols moves a tap by at most B steps of the
+  gear in force. The residual source moves a tap by at most 7 steps per sample.
+* Slip. Handled by the choice of symbols above. The regressor follows the
+  slip through d_k and h_k, and no update is repeated.
+* Transmit strobe faults. A missing transmit symbol has t = 0 in the estimate,
+  in the residual update and in F. A strobe dropped off the grid is replaced
+  by the missing symbol at its grid point.
+* Missing ADC sample. It is not updated, so the symbol chosen for it loses the
+  update of that phase.
+* Restart. Restart clears the switch and its count, c_m, both histories and the
+  symbols waiting for a sample. Decisions before restart are never used.
+
+Design basis
+^^^^^^^^^^^^
+
+The float64 model ``dv/python/pk_float_echo.py`` (``make float_echo``) runs the
+canceller on the echo channels with the strongest FFE boost (ch33 and ch17,
+30.4 and 28.6 dB of loss at half the symbol rate), with the echo 9 dB above
+the far-end signal as in ec_converge, AWGN of
+0.002 and the far end talking from the first symbol: two-level decisions for
+3,000 symbols, the two-level PRBS until symbol 20,000, then PAM-8 data. The
+equalizer is the MMSE FFE, DFE and tail bank of each interpolator fraction,
+the timing is ideal, and the residual source uses shifts 6, 8 and 10 until the
+switch at symbol 2,048. We measure the misadjustment at the slicer: the power
+of the residual echo through the interpolator and the FFE over that of the
+whole echo through the same path. The hand-over needs -30 dB. The switch is at
+symbol 2,048 and the symbol-error gears are those above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - fraction or offset
+     - slicer misadjustment at symbol 9,000
+     - at symbol 30,000
+     - MSE at symbol 30,000
+   * - ch33
+     - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
+     - -43.0 to -43.4 dB
+     - -46.4 to -47.0 dB
+     - -25.6 to -26.3 dB
+   * - ch33
+     - +200 ppm, -200 ppm
+     - -42.4, -42.6 dB
+     - -45.9, -44.3 dB
+     - -25.4, -24.6 dB
+   * - ch17
+     - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
+     - -44.3 to -45.1 dB
+     - -50.9 to -51.7 dB
+     - -26.3 to -27.2 dB
+   * - ch17
+     - +200 ppm, -200 ppm
+     - -44.4, -43.6 dB
+     - -50.2, -47.4 dB
+     - -26.4, -24.5 dB
+
+Every run is below -30 dB by symbol 9,000, 7,000 symbols after the switch. The
+coefficient misadjustment stays between -22.5 and -25.8 dB, near where the
+residual source left it, because the part of the echo that the FFE does not
+pass to the slicer is invisible to the symbol error. The model applies the
+update of symbol k to both phases at sample d_k, up to two samples before the
+block does. On ch33 at mu = 0.5 it was run again with the update a further 27
+samples late (the 17 symbols of K = 31). It ended at -46.6 dB, and at -46.1
+and -44.2 dB at +200 and -200 ppm, as without the added delay.
+
+The same runs with the regressor signs taken from the path weight of the two
+samples around the cursor (interpolator weights times FFE taps K - 2 to
+K + 2) end at a slicer misadjustment of +1.7 to +9.4 dB for mu up to 0.8 and
+at both offsets, and near -15 to -19 dB at mu = 0.95. Fixed per-phase signs
+end between -19.0 and +7.2 dB on ch33.
 
 Coefficient access
 ^^^^^^^^^^^^^^^^^^
@@ -764,7 +967,9 @@ Restart and reset
 ^^^^^^^^^^^^^^^^^
 
 Restart clears the transmit history (earlier symbols count as t = 0), the
-numbering of samples and symbols, the partial estimates and the gear count.
+filtered history, the numbering of samples and symbols, the partial estimates,
+the gear count, the error source switch and its count, and the symbols waiting
+for a sample.
 Restart cycles are the cycles in which CTRL.RESTART is set, from the cycle
 after the access phase that sets it, and the cycle of an internal restart. An
 update whose edge ends a restart cycle is dropped, so restart can cut the
@@ -775,8 +980,8 @@ before restart. A sample or transmit symbol whose strobe is in the last cycle
 before restart is ignored, because it would reach the canceller in the first
 restart cycle.
 
-The coefficients and EC_CFG are kept through restart, like the rest of the
-configuration. Reset clears every coefficient to zero.
+The coefficients, EC_CFG, EC_ERR and EC_ERR_GEAR are kept through restart,
+like the rest of the configuration. Reset clears every coefficient to zero.
 
 Line conditioner
 ~~~~~~~~~~~~~~~~
@@ -930,22 +1135,32 @@ where the loop settles. Otherwise the FFE must track in DATA
 Loop
 ^^^^
 
-For every decision the detector takes z_k (the loop value, S24F16) and D(k)
-(the feedback level of the mode, see "DFE and slicer"), with z and D of the
-symbol before, which are zero for the first symbol after reset or restart:
+For every decision the loop takes z_k (the loop value, S24F16), D(k) (the
+feedback level of the mode, see "DFE and slicer") and the cursor interpolant
+r_k = v(n_k - K) (S16F10), with z, D and r of the symbol before, which are zero
+for the first symbol after reset or restart. It forms two Mueller-Muller
+detectors, one on the equalized value and one on the cursor interpolant alone:
 
     tau_k = z_k * D(k-1) - z_{k-1} * D(k)         (S28F16, exact)
+    rho_k = r_k * D(k-1) - r_{k-1} * D(k)         (S21F10, exact)
 
-With TR_CFG.EN set, the integrator I and the step correction update as
+With TR_ANCHOR.EN set the loop steers on
 
-    I     = sat(I + floor(tau_k * 2^16 / 2^KI), +/-I_MAX)
-    delta = sat(I + floor(tau_k * 2^16 / 2^KP), +/-2^24)
+    theta_k = tau_k + rnd(rho_k * 2^6, S)          (S29F16, exact)
 
-with the new I in the second line, KP = TR_CFG.KP, KI = TR_CFG.KI and
-I_MAX = 1717987 (400 ppm of a sample per interpolant, twice the line's
-tolerance). With EN clear, I is kept and delta = I. An update in which either
-clamp changes its value counts once in CNT_SAT_TR. A late sampling phase gives
-a negative tau and shortens the step.
+with S = TR_ANCHOR.SHIFT (rnd(x, 0) = x), and with it clear on
+theta_k = tau_k. With
+TR_CFG.EN set, the integrator I and the step correction update as
+
+    I     = sat(I + floor(theta_k * 2^16 / 2^KI), +/-I_MAX)
+    delta = sat(I + floor(theta_k * 2^16 / 2^KP), +/-2^24)
+
+with the new I in the second line, KP and KI the shifts of the gear of symbol
+k (see "Loop gears" below) and I_MAX = 1717987 (400 ppm of a sample per
+interpolant, twice the line's tolerance). The clamps are symmetric. With EN
+clear, I is kept and delta = I. An update in which either clamp changes its
+value counts once in CNT_SAT_TR. A late sampling phase gives a negative
+theta and shortens the step.
 
 The loop updates once per dec_strobe, in every sequencer state that makes
 decisions, whenever EN is set. The NCO can only change interpolants not yet
@@ -954,59 +1169,201 @@ arrives. That step uses the loop after every symbol k with
 
     b(n_k - K) + K + 4 <= b(n)
 
-and no later symbol. The loop needs nothing else from the equalizer. The cursor
-tap c_K is never adapted with TR_ENABLE = 1 (see "Groups").
+and no later symbol. The loop needs nothing else from the equalizer.
 
-Reset and restart clear I, delta, the detector history and the slip history
-(there is no previous slip). A write of TR_CFG.KP, KI or EN applies to every
-update whose dec_strobe comes after its access phase. An update whose
-dec_strobe is in the access phase or up to two cycles before it may use the
-old or the new value of each field. MU0 is taken in the last cycle of restart.
-TR_STATUS reads I.
+Reset and restart clear I, delta, the detector history (z, D and r), the gear
+state and the slip history (there is no previous slip). A write of TR_CFG,
+TR_GEAR or TR_ANCHOR applies to every update whose dec_strobe comes after its
+access phase. An update whose dec_strobe is in the access phase or up to two
+cycles before it may use the old or the new value of each field. MU0 is taken
+in the last cycle of restart. TR_STATUS reads I.
 
 A slip counts once in CNT_SLIP, in the cycle its interpolant leaves the
 interpolator. A slip never moves the latency, because tap j of symbol k is
 interpolant n_k - j by number and the schedule is anchored to the cursor
 basepoint.
 
-Loop and adaptation
-^^^^^^^^^^^^^^^^^^^
+Loop gears
+^^^^^^^^^^
 
-Both terms of the detector are errors that adaptation removes. The DFE tap b1
-cancels the postcursor that z_k D(k-1) measures, and the FFE removes the
-precursor that z_{k-1} D(k) measures. A fixed c_K does not hold the phase of a
-T/2 FFE, because the taps next to the cursor can move it by a fraction of a
-sample. We rely on these rules:
+The loop has an acquisition gear (TR_GEAR.KP and TR_GEAR.KI) and a tracking
+gear (TR_CFG.KP and TR_CFG.KI). With TR_GEAR.EN clear every update uses the
+tracking gear. With it set, the updates after reset or restart use the
+acquisition gear until the acquisition ends, and the tracking gear from then
+on until the next restart. The acquisition ends with the first symbol k for
+which
 
-* With TR_ENABLE = 1, b1 must stay fixed like c_K. An adapted b1 leaves the
-  detector with the residual precursor of the minimum-MSE FFE, which has one
-  sign at every phase, so the loop and the FFE drift together. On channel 4 at
-  0 ppm and a far-end phase of 0.45 sample, with the FFE tracking, the
-  interpolants drifted by about 4 samples in 6,000 decisions with the DFE
-  adapting and stayed within 0.04 sample over 3,300 decisions with the DFE
-  fixed.
-* The loop must hold the far end's frequency before the FFE adapts, that is
-  by the end of SYNC. Once the FFE adapts it absorbs part of the phase error,
-  and the integrator moves only with what is left (at -200 ppm it stalled
-  near -100 ppm).
-* A phase error of e samples that the proportional path removes at start-up
-  moves the integrator by about e * 2^(31 + KP - KI) on its way, in the
-  direction of the correction. With KP = 10 and KI = 19 a step of 0.45 sample
-  takes it to the I_MAX clamp, and 0.2 sample to about 200 ppm.
+* TR_GEAR.LEN = 0 and the sequencer state in the dec_strobe cycle of symbol k
+  is TRAIN, DATA or FAIL, or
+* TR_GEAR.LEN is not zero and c_k >= 64 * LEN, where c_k is the number of
+  dec_strobes since reset or restart before that of symbol k.
 
-Software therefore starts the loop with TR_CFG.KI = 31, which leaves the
-integrator practically still, and writes the tracking KI once STATUS shows
-SYNC. The proportional path takes the phase in BLIND, and the integrator starts
-from zero. With the DFE fixed and this start, the acquisition from a
-0.45-sample offset on channel 4 at 0 ppm (KP = 10, KI = 19, FFE tracking)
-reaches lock after about 4,100 decisions and holds it over the 300 decisions
-that follow, with the integrator within 40 ppm of zero and the MSE near 0.2.
-With the integrator on from release it locks after about 3,000 decisions and
-loses lock again, and with the DFE adapting as well it does not lock.
+The update of symbol k itself already uses the tracking gear. The state in the
+dec_strobe cycle of symbol k is the state after decision k - 1, the one that
+set the mode of symbol k, so with LEN = 0 the first TRAIN symbol is the first
+tracking update. The end of the acquisition is decided for every symbol,
+whatever TR_CFG.EN and TR_GEAR.EN are, and is never undone before restart.
+Software therefore writes no loop register at a state change.
 
-At +/-200 ppm this start is not yet enough. The integrator reaches only about
-100 ppm of the 200 ppm (KI = 19), or 135 to 175 ppm (KI = 17), before the FFE
-takes over the phase error.
+The acquisition gear takes up the far end's frequency while the equalizer is
+still opening the eye. Its KI sets how fast the integrator follows a standing
+detector output. A phase error that the proportional path holds at a frequency
+offset f (in samples per interpolant) leaves a mean theta of f * 2^KP, which
+moves the integrator towards f with a time constant of 2^(KI - KP) decisions.
+The equalizer removes that standing output as it adapts, so the integrator has
+to get there first. The tracking gear then keeps the phase noise and the
+integrator noise low.
+
+Anchor
+^^^^^^
+
+Adaptation removes both terms of tau_k at any sampling phase. The DFE tap b1
+cancels the postcursor that z_k D(k-1) measures, and the FFE cancels the
+precursor that z_{k-1} D(k) measures. A T/2 FFE also shifts its response by a
+fraction of a sample with the taps next to the cursor, and it does so in the
+excess band, where the line leaves almost no signal, whether c_K is held or
+not. Once the equalizer has converged, tau_k has zero mean at every phase, the
+loop random-walks on detector noise and the FFE follows it towards one end of
+its span. A held c_K or a held b1 does not change this.
+
+rho_k is the same detector on a fixed reference path, the cursor interpolant
+with a tap weight of one, so it does not depend on the equalizer. Its mean is
+proportional to h(T) - h(-T) of the line's own response around the cursor
+interpolant, which changes sign near the peak of the line's pulse. Added with a small gain it anchors the phase to the line over the
+long term, while tau_k keeps the fast response. At equilibrium the mean of
+theta is zero, adaptation keeps the mean of tau near zero, and the phase sits
+where rho has zero mean. The FFE, c_K included, the whole DFE, the tail gains
+and the poles can then all adapt (see "Groups" in "Adaptation").
+
+The gain 2^-S must stay well below that of tau. The anchor pulls the phase
+away from where the current equalizer puts the zero of tau, and the phase
+follows only as fast as the equalizer adapts to it. An anchor that is too
+strong winds the integrator up against that lag. In the float64 timing model
+(make float_timing, ch04 at +200 ppm, tracking KP 10 and KI 23)
+S = 4 kept the integrator within 13 ppm of the offset, while S = 2 left it 23
+to 74 ppm off and S = 0 drove it to the I_MAX clamp.
+
+We considered a centroid of the FFE taps, sum over j of (j - K) c_j^2, as the
+anchor and dropped it. A cold start keeps, in the excess band, the response of
+its single cursor tap, because there is no signal there to adapt it, and that
+part dominates the sum. In the float64 model an FFE adapted from a cold start
+at fixed sampling phases from 0 to 1.5 samples had centroids between 8.155 and
+8.231 taps.
+
+Start-up with timing recovery
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A cold start of a build with TR_ENABLE = 1 programs the registers of the cold
+start (see "Start-up" in "Adaptation") and the three below, during restart.
+Nothing is written after restart is released, and no tap is held. The FFE
+starts from its single cursor tap and the DFE from zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - setting
+   * - TR_CFG
+     - 0x0001_170A
+     - tracking KP 10, KI 23, loop on, MU0 0
+   * - TR_GEAR
+     - 0x0001_110A
+     - acquisition KP 10, KI 17, gears on, acquisition through SYNC
+   * - TR_ANCHOR
+     - 0x0001_0004
+     - anchor on, S = 4
+
+The integrator takes up the offset in BLIND and SYNC, while the FFE opens the
+eye, and the tracking gear then settles it. In AGC the single cursor tap leaves
+the eye closed on a long line and the detector carries little information. The
+float64 timing model (make float_timing) runs this start-up on ch04
+from a far-end phase of 0.45 sample, with AGC for 2,048 decisions, BLIND and
+SYNC for 6,000, TRAIN for 20,000 and DATA after that, and every tap, gain and
+pole adapting from the cold start. It leaves out the transformer high-pass and
+the echo.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset (ppm)
+     - integrator at the end of SYNC (ppm)
+     - within 20 ppm from decision
+     - integrator over the last 10,000 decisions (ppm)
+     - MSE over the last 10,000 decisions
+     - span of the cursor phase after TRAIN (symbol)
+   * - -200
+     - -308.8
+     - 25,821
+     - -210.0 to -191.8
+     - 0.029
+     - 0.156
+   * - -100
+     - -78.7
+     - 9,785
+     - -109.1 to -90.7
+     - 0.018
+     - 0.155
+   * - 0
+     - 19.2
+     - 8,283
+     - -1.4 to 1.6
+     - 0.016
+     - 0.031
+   * - +100
+     - -27.5
+     - 24,566
+     - 90.8 to 109.7
+     - 0.019
+     - 0.158
+   * - +200
+     - 225.9
+     - 13,267
+     - 192.1 to 211.5
+     - 0.028
+     - 0.157
+
+The integrator settles to within 20 ppm of the far end's offset, and we use
+that tolerance for the tests. The anchor leaves no standing frequency error,
+because a frequency error needs a phase error that grows, and rho_k opposes
+it. What remains is detector noise integrated with a weight of 2^-23, which
+spread the integrator by at most 10 ppm around the offset over the last 10,000
+decisions of every run. Settling takes up to about 26,000 decisions, so a test
+of the integrator runs at least 30,000 decisions from release. At the end of
+SYNC the integrator is still up to 130 ppm off, while the cursor phase is
+already held, because the proportional path and the anchor carry the
+difference.
+
+A long run at +200 ppm over 300,000 symbols (126 slips) on ch04 kept the
+cursor phase within a span of 0.157 symbol and the FFE centroid (sum of j c_j^2
+over sum of c_j^2) between 8.057 and 8.137 taps from the end of TRAIN on, with
+the integrator between 191.1 and 212.9 ppm and a worst MSE of 0.028 over 10,000
+symbols. The same run without the anchor drifted by 18 symbols, its centroid
+reached 10.445 taps, the integrator hit the I_MAX clamp and the MSE rose to
+0.354. A top-level run with everything adapting must keep the FFE centroid
+within 0.5 tap of its value at the end of TRAIN.
+
+The former start-up held the integrator (TR_CFG.KI = 31) until SYNC, so only
+the proportional path followed the offset, with a standing detector output of
+f * 2^KP. The equalizer adapted to that output and took the phase error into
+its taps, and the phase settled on one side of the line's pulse for one sign
+of the offset and on the other side for the other sign. The equalizer does
+not work equally well on both sides of an asymmetric long-line pulse, so the
+MSE, the lock time and the progress of the integrator differed with the sign.
+On 0_1_1 the link locked at decision 451 at -200 ppm and at about decision
+1,300 at +200 ppm (tr_acquire_slow and tr_acquire_fast), and the integrator,
+which starts at SYNC, had reached -40 ppm and 203 ppm. In the float64 model of
+that start-up on ch04 the cursor phase settled 0.2 symbol apart for -200 and
++200 ppm and the MSE at the end was 0.116 against 0.055. The loop arithmetic
+is not the cause. Its rounding toward minus infinity biases I by at most half
+an LSB per update (about 10^-4 ppm), both clamps are symmetric and are not
+reached, and the two slip paths lose at most one step of phase, only within 64
+interpolants of a slip. The integrator now runs from release, and the anchor
+ties the phase to the line instead of to the equalizer, so the phase sits at
+the same place for both signs. In the table above the cursor phase after TRAIN
+spans -2.882 to -2.726 symbol at -200 ppm and -2.889 to -2.732 symbol at +200
+ppm, measured from the far end's symbol instants.
+
 
 FFE
 ~~~
@@ -1189,12 +1546,12 @@ A group is updated only when its enable in ADAPT_CFG and CTRL.ADAPT_EN are
 set. FFE and DFE taps masked off in symbol k's window and the gain and poles of
 a section disabled in symbol k's window are not updated.
 
-With TR_ENABLE = 1 the cursor tap c_K and the DFE tap b1 are never updated,
-whatever ADAPT_CFG and the window masks say, and their bank words stay as
-software wrote them. A fixed c_K lets the timing loop and not the T/2 FFE set
-the sampling phase. A fixed b1 leaves the postcursor term of the timing
-detector in place, because an adapted b1 would cancel it and the loop would
-drift with the FFE (see "Loop and adaptation" in the timing recovery section).
+With TR_ENABLE = 1 and TR_ANCHOR.EN clear, the cursor tap c_K and the DFE tap
+b1 are not updated, whatever ADAPT_CFG and the window masks say, and their bank
+words stay as software wrote them. With TR_ANCHOR.EN set they adapt like every
+other tap, because the anchor of the timing loop and not these taps holds the
+sampling phase (see "Anchor" in the timing recovery section). The update of
+symbol k takes TR_ANCHOR.EN as it stands in the dec_strobe cycle of symbol k.
 
 A symbol for which at least one word is updated makes a proposal. A symbol
 makes none when no group is updated and in these cases:
@@ -1245,12 +1602,13 @@ MSE falls below THR_HANDOVER. With ADAPT_CFG.TRACK set the engine keeps
 tracking in DATA.
 
 A warm start loads a bank saved from an earlier link, together with its AGC
-gain. A cold start loads a single FFE tap of one at the cursor, every other FFE
-and DFE word zero, and keeps the reset AGC gain.
+gain. A cold start is the default. It loads three FFE taps around the cursor,
+0.375, 0.75 and 0.375 at taps K - 1, K and K + 1, every other FFE and DFE word
+zero, and keeps the reset AGC gain. CURSOR must then lie in 1 to 30.
 
-From a single cursor tap on a long line the two-level eye is closed. On the
-worst channel of our set a quarter of the raw decisions are wrong, and a DFE
-that adapts on them feeds its own errors back until it locks into a
+From the start bank on a long line the two-level eye is closed. On the worst
+channel of our set a quarter of the raw decisions are wrong, and a DFE that
+adapts on them feeds its own errors back until it locks into a
 self-sustaining error sequence. A cold start therefore differs from a warm one
 in these points:
 
@@ -1267,27 +1625,47 @@ in these points:
 * The FFE step of gear 0 is small, because a fast blind step lets the FFE
   settle on a wrong solution, often the inverted one. Gear 0 lasts only 64
   decisions of TRAIN.
+* The start bank is a low-pass at T/2. The FFE sees only noise above the
+  signal band (about half of its 32 dimensions), so LMS removes the gain of
+  the start bank there with a time constant of 2^sh / (sigma^2 G^2) decisions
+  (sigma the noise at the ADC, G the AGC gain), which on the worst channel is
+  over 10^6 decisions in gear 3. A single tap has a flat response and left
+  that noise in the equalizer for the whole run. The gain of 1.5 at DC keeps
+  enough gain at the upper band edge for BLIND on lines with a moderate loss.
+  With a gain of one, BLIND on one channel of our set did not reach
+  THR_BLIND within its budget.
 * The PRBS synchronization tolerates decision errors and an inverted
   equalizer (see "PRBS synchronization"), so SYNC can start before the eye is
   fully open.
 * ADAPT_CFG.GEAR_TRAIN starts the gear count at TRAIN, so the training steps do
   not depend on the length of the blind start.
-* The DFE steps of TRAIN are sixteen times those of a warm start, and TRAIN lasts
-  the longest TRAIN_CFG.MIN. BLIND leaves the FFE as a linear equalizer that
-  cancels the post-cursor ISI itself. TRAIN has to move that work to the DFE,
-  and at a low noise level the past symbols are almost a linear function of
-  the FFE's samples, so the error surface is nearly flat in that direction.
+* Gears 1 and 2 last 65,536 decisions together, as long as the longest
+  TRAIN_CFG.MIN, with an FFE step of 2^-13 and DFE steps sixteen times those
+  of the same warm gears. BLIND leaves the FFE as a linear equalizer that
+  cancels the post-cursor ISI itself, and TRAIN has to move that work to the
+  DFE along a direction in which the error surface is nearly flat. The FFE
+  step is close to the stability limit at the cold AGC gain, where the FFE
+  input power is about eight times that of a warm start. DATA runs in gear 3,
+  with steps two to four times those of a warm start at that gain.
+* MSE_CFG.SHIFT is 8, so lock follows the MSE over about 256 decisions. Over
+  64 decisions a burst of DFE decision errors lifts M above THR_LOCK_OFF
+  several times per 100,000 symbols even when the equalizer has converged to
+  24 dB.
 * FREEZE.THR is zero, because nearly every error of the blind start and of the
   first symbols after an inverted synchronization lies above any useful
   threshold.
 
 The far end must send the PRBS until the receiver has handed over, so the
 agreed training length must cover BLIND, SYNC and the whole of TRAIN_CFG.MIN.
-On the worst channel BLIND and SYNC take about 10,500 symbols, and the
-convergence run sends 80,000 symbols of PRBS.
+A hand-over that falls after the far end has changed to data never comes,
+because the MSE of TRAIN then stays near 25 and the link waits in TRAIN
+until its budget runs out. BLIND and SYNC take about 9,300 symbols on the
+worst channel and up to about 28,600 symbols on our set (ch12), so the cold runs
+send 100,000 symbols of PRBS.
 
 The cold start programs these registers. The others keep the values of a warm
-start.
+start. Builds with timing recovery also program the loop registers of "Start-up
+with timing recovery".
 
 .. list-table::
    :header-rows: 1
@@ -1304,6 +1682,9 @@ start.
    * - AGC_LEN
      - 0x800
      - 2,048 decisions in AGC
+   * - MSE_CFG
+     - 0x8
+     - m = 8
    * - TRAIN_CFG
      - 0x40FF_FFFF
      - MIN 65,535, VERIFY 255, MISMATCH 64
@@ -1312,14 +1693,14 @@ start.
      - every group, BLIND, TRACK, DFE_HOLD, GEAR_TRAIN, tail gains after 512
        and poles after 2,048 decisions of TRAIN
    * - GEAR_FFE
-     - 0x0007_B9AE
-     - shifts 14, 13, 14, 15
+     - 0x0008_35AE
+     - shifts 14, 13, 13, 16
    * - GEAR_DFE
-     - 0x0006_B16E
-     - shifts 14, 11, 12, 13
+     - 0x0007_B16E
+     - shifts 14, 11, 12, 15
    * - GEAR_LEN
-     - 0x1001_0001
-     - L0 1, L1 64, L2 256
+     - 0x3C01_0001
+     - L0 1, L1 64, L2 960
    * - FREEZE
      - 0x0008_0000
      - THR 0, HOLD 8
@@ -1327,8 +1708,8 @@ start.
      - 0x100
      - reset value, a gain of one
    * - bank words 0 to 47
-     - 0x20_0000 at the cursor, else 0
-     - one FFE tap of 1.0 at CURSOR
+     - 0x0C_0000, 0x18_0000 and 0x0C_0000 at K - 1, K and K + 1, else 0
+     - FFE taps 0.375, 0.75, 0.375 around CURSOR
 
 Sequencer
 ---------
@@ -1793,7 +2174,7 @@ ignore writes. No register clears on read, and a read changes no state.
      - TR_CFG
      - RW
      - 0
-     - [4:0] KP, [12:8] KI (loop shifts), [16] EN (loop on), [31:24] MU0 (phase after restart, U8F8)
+     - [4:0] KP, [12:8] KI (tracking shifts), [16] EN (loop on), [31:24] MU0 (phase after restart, U8F8)
    * - 0x0C4
      - TR_STATUS
      - RO
@@ -1803,22 +2184,22 @@ ignore writes. No register clears on read, and a read changes no state.
      - TR_GEAR
      - RW
      - 0
-     - [31:0] reserved for the fields of a later release, stored and read back
+     - [4:0] KP, [12:8] KI (acquisition shifts), [16] EN (acquisition gear on), [31:20] LEN (acquisition length in units of 64 decisions, 0 for through SYNC)
    * - 0x0CC
      - TR_ANCHOR
      - RW
      - 0
-     - [31:0] reserved for the fields of a later release, stored and read back
+     - [4:0] SHIFT (reference detector gain 2^-SHIFT), [16] EN (anchor on, and c_K and b1 adapt)
    * - 0x0D0
      - EC_ERR
      - RW
      - 0
-     - [31:0] reserved for the fields of a later release, stored and read back
+     - [2:0] STATE (sequencer state code from which decisions count towards the switch, 0 keeps the residual source), [15:8] AFTER (decisions before the switch, units of 64)
    * - 0x0D4
      - EC_ERR_GEAR
      - RW
      - 0
-     - [31:0] reserved for the fields of a later release, stored and read back
+     - gears of the symbol-error source: [7:4] SH0, [11:8] SH1, [15:12] SH2 (step 2^-(SH + 8)), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
    * - 0x100
      - MSE
      - RO
