@@ -786,6 +786,71 @@ point held, summed over instances, builds and runs.
        only be in its setup phase there, because the write that clears
        RESTART has its access phase in the last restart cycle.
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+We ran every CI test with coverage on the tree of commit c7a35a4, before the
+bank split of the monitor and the register changes of the same day were
+merged. The database of tr_cursor_slips on 1_1_1 is missing, because that
+known failure ran into its 600 s time-out under load before the time-out
+wrote its database (which it now does), and test_regs ran on the later
+register block, so the figures of pk_regs.v mix two versions of that file.
+``make coverage`` gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - adapt
+     - 522 of 522 (100 %)
+     - 161 of 162 (99.4 %)
+   * - dfe
+     - 273 of 273 (100 %)
+     - 107 of 108 (99.1 %)
+   * - ec
+     - 270 of 270 (100 %)
+     - 95 of 96 (99.0 %)
+   * - ffe
+     - 124 of 124 (100 %)
+     - 44 of 44 (100 %)
+   * - lc
+     - 123 of 123 (100 %)
+     - 54 of 54 (100 %)
+   * - mon
+     - 336 of 336 (100 %)
+     - 103 of 106 (97.2 %)
+   * - regs
+     - 347 of 347 (100 %)
+     - 43 of 44 (97.7 %)
+   * - seq
+     - 315 of 315 (100 %)
+     - 90 of 92 (97.8 %)
+   * - tr
+     - 535 of 535 (100 %)
+     - 112 of 112 (100 %)
+   * - top (pk_dfe_top, pk_rst_sync)
+     - 5 of 5 (100 %)
+     - 2 of 2 (100 %)
+   * - RTL
+     - 2,850 of 2,850 (100 %)
+     - 811 of 820 (98.9 %)
+
+All 64 cover points were hit, so no miss needed a reason and no line or
+branch is excluded. The branches left open are listed in the known issues.
+Two cover points were missed in an earlier run and got a test of their own:
+a SYNC budget running out (c_sync_fail) and a DATA budget running out under
+auto restart (c_data_auto), both in strobe_budget_states.
+
+Coverage makes the builds and runs slower. A build of the monitor testbench
+took 77.2 s of CPU without coverage and 81.4 s with it, the adaptation
+testbench 53.5 s and 52.5 s. The top-level build 0_0_1 took 166 s of CPU
+without coverage on an idle machine and 193 s with it on a loaded one, so the
+15 % there is an upper bound. main_clean took 3.68 s and 4.00 s of CPU, run
+side by side. ``make coverage`` itself merges the 76 databases and writes its
+report in about 3 s.
+
 Mutants
 -------
 

@@ -111,6 +111,7 @@ not measured (see `doc/known_issues.rst`).
 | convergence, short run on ch33 from a warm start | lock at symbol 4,691, as the float64 model | | `make test` (test_convergence_short) |
 | convergence on ch33 at the noise where the float64 model reaches 24 dB, from a cold start (one cursor tap, reset AGC gain) | lock at symbol 75,161 (75,169 after reset), float64 model 76,060; SNR 21.19 dB over symbols 90,000 to 100,000 (float64 20.94 dB); bit-exact | within 150,000 symbols from reset | `make convergence` |
 | unit tests | FFE 1,301; DFE and tails 44,119 per build; adaptation 257,432, 259,879 and 249,166; echo canceller 1,082,498 and 42; timing recovery 16; line conditioner 487,997; monitor 52; registers 22 per build; sequencer 15,339,110; channel model 4,921 checks; 0 failed | | `make test` |
+| line and branch coverage of the RTL over the CI runs | lines 2,850 of 2,850, branches 811 of 820 (98.9 %), 64 of 64 cover points, on the tree of commit c7a35a4 (see `doc/verification.rst`) | 90 % of lines and of branches | `make coverage` |
 | mutants | 40 of 40 killed (20 in control logic, 20 in data paths), none waived | 30 drawn, at most 2 waived | `make mutants` |
 | size after synthesis, build 1_1_1, RTL before the sign-error canceller update and the biquad input shift | 272,542 cells, 26,895 flops | | `make synth` |
 | setup slack at the slow corner before placement, same netlist | no failing path; worst slack 360 ps (APB read data), 1,001 ps flop to flop; the units synthesized on their own from later RTL also meet 3.0 ns (see `doc/physical.rst`) | no negative slack | `make synth_sta` |
