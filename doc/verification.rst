@@ -34,8 +34,10 @@ Testbench
    * - timing recovery model
      - dv/model/pk_ref_tr.svh
      - NCO with slips and the slip spacing rule, both interpolator forms under
-       the one-sided rule, Mueller-Muller detector and PI loop with the
-       decision delay of the step, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
+       the one-sided rule, the Mueller-Muller detectors on the loop value and
+       on the cursor interpolant (anchor), PI loop with the acquisition and
+       tracking gears and the decision delay of the step, the c_K and b1
+       holds while the anchor is off, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
        cursor basepoint of every symbol for the latency checker
    * - top testbench
      - dv/tb/pk_tb_top.sv, dv/tb/pk_tb_lib.svh
@@ -101,18 +103,23 @@ builds load the channel's echo path into the window during restart, as
 software that keeps its echo estimate across a restart would, and adapt in
 the tracking gear.
 
-A fixed FFE bank equalizes only near the interpolator fraction it was
-computed for, and a frequency offset sweeps that fraction. The timing tests
-therefore start from the channel's fixed bank with FFE adaptation in TRAIN and
-tracking in DATA (``tr_adapt_cfg``). The cursor tap and the DFE stay fixed,
-because the loop needs b1 fixed as well as c_K. The loop and the adaptation
-are on from restart release, and KI is held at 31 until the sequencer reaches
-SYNC (``tr_ki_state``), so the start-up phase step does not wind the
-integrator up. The timing tests enable the three tail sections from N = 16
-(``tr_tails``), as the coefficient cases were designed. Software can also turn the loop and the adaptation on by
-sequencer state (``tr_en_state``, ``tr_adapt_state``). Every ``tr_trace`` decisions the timing
-tests print the MSE, the integrator and the sampling phase of the newest
-interpolant against the instants the fixed bank was made for.
+The timing tests follow the start-up of "Start-up with timing recovery" in
+the interface specification. TR_CFG, TR_GEAR and TR_ANCHOR take the values of
+that start-up (tracking KP 10 and KI 23, acquisition KP 10 and KI 17 through
+SYNC, anchor on with S = 4) during restart, and nothing is written after the
+release. With the anchor on, c_K and b1 adapt like every other tap.
+
+Most timing tests start from the channel's fixed bank. A fixed FFE bank
+equalizes only near the interpolator fraction it was computed for, and a
+frequency offset sweeps that fraction, so the FFE and DFE adapt in TRAIN and
+track in DATA (``tr_adapt_cfg``). tr_slip_tails and tr_drift adapt every
+group. The tests enable the three tail sections from N = 16 (``tr_tails``),
+as the coefficient cases were designed. tr_cold starts from the cold start of
+the specification (``dv/tests/cases/adapt/startup_cold.txt``) with the three
+loop registers added, and reads no coefficient case. Every ``tr_trace``
+decisions the timing tests print the MSE, the integrator and the sampling
+phase of the newest interpolant against the instants the fixed bank was made
+for.
 
 The same testbench also builds without the design (``make test_model``, or
 ``make test_model_one TEST=name``). The model then drives the ports just after
@@ -263,17 +270,36 @@ per-landing run.
        interpolant), then a restart released at an ADC strobe
    * - tr_acquire_phase, tr_acquire_fast, tr_acquire_slow
      - acquisition to lock from a sampling phase offset and from +200 and
-       -200 ppm, with the integrator checked against the offset
+       -200 ppm, with the integrator printed (held to 20 ppm in runs of
+       30,000 decisions)
+   * - tr_settle_m200, tr_settle_m100, tr_settle_0, tr_settle_p100, tr_settle_p200
+     - acquisition from -200 to +200 ppm, each from a far-end phase drawn
+       from the seed, to lock, then the integrator within 20 ppm of the offset
+       from decision 30,000 on (long run). The short run stops at 6,000
+       decisions and prints the figures only
+   * - tr_cold_m200, tr_cold_p200
+     - a cold start at -200 and +200 ppm with every group adapting, to lock
+       within 150,000 symbols, then lock held to the end of the run
    * - tr_slip
      - slips at full ppm after lock, bit-exact, with lock held and the latency
        checked on every decision
+   * - tr_slip_tails_m200, tr_slip_tails_p200
+     - slips of advance 2 (-200 ppm) and of advance 0 (+200 ppm) after every
+       group, tails included, has adapted for 3,000 decisions past lock, with
+       lock held
    * - tr_cursor_slips
      - slips of both kinds between the cursor and the newest tap with a late
        cursor, at -200 ppm and, after a restart, at +200 ppm, the one-sided
        form, and a zero advance at cursor 0
    * - tr_drift
-     - a run at 200 ppm with FFE tracking, the FFE read by capture, cursor tap
-       fixed and tap centroid bounded
+     - a run at +200 ppm with every group adapting, the FFE read by capture
+       at the end of TRAIN and every 2,500 decisions, its energy centroid
+       within 0.5 tap of the value at the end of TRAIN
+
+Each timing run prints a RESULT line with its figures: the decision of lock,
+the end of SYNC and the integrator there, the decision from which the
+integrator stays within 20 ppm, its range at the end, the slips and, for
+tr_drift, the centroid range.
 
 Accuracy and convergence
 ------------------------

@@ -41,7 +41,9 @@ TOP_TESTS := \
 	tr_acquire_phase:0_1_1:81 tr_acquire_fast:0_1_1:82 tr_acquire_slow:0_1_1:83 \
 	tr_slip:0_1_1:84 tr_cursor_slips:0_1_1:85 tr_drift:0_1_1:86 apb_regs:0_1_1:87 \
 	tr_acquire_fast:1_1_1:91 tr_acquire_slow:1_1_1:92 tr_slip:1_1_1:93 tr_cursor_slips:1_1_1:94 \
-	tr_drift:1_1_1:95 ec_converge:1_1_1:96
+	tr_drift:1_1_1:95 ec_converge:1_1_1:96 \
+	tr_settle_m100:0_1_1:101 tr_settle_p100:0_1_1:102 tr_slip_tails_m200:0_1_1:103 \
+	tr_slip_tails_p200:1_1_1:104
 
 # Tail sections, adaptation and proposals
 TOP_TESTS += \
@@ -56,7 +58,12 @@ TOP_LONG_TESTS := \
 	ec_converge:1_0_1:171 ec_tx_faults:1_0_1:173 \
 	tr_acquire_fast:0_1_1:182 tr_acquire_slow:0_1_1:183 tr_slip:0_1_1:184 \
 	tr_cursor_slips:0_1_1:185 tr_drift:0_1_1:186 \
-	tr_acquire_fast:1_1_1:191 tr_acquire_slow:1_1_1:192 tr_slip:1_1_1:193 tr_drift:1_1_1:195
+	tr_acquire_fast:1_1_1:191 tr_acquire_slow:1_1_1:192 tr_slip:1_1_1:193 tr_drift:1_1_1:195 \
+	tr_settle_m200:0_1_1:201 tr_settle_m100:0_1_1:202 tr_settle_0:0_1_1:203 \
+	tr_settle_p100:0_1_1:204 tr_settle_p200:0_1_1:205 \
+	tr_cold_m200:0_1_1:211 tr_cold_p200:0_1_1:212 tr_cold_m200:1_1_1:213 tr_cold_p200:1_1_1:214 \
+	tr_slip_tails_m200:0_1_1:221 tr_slip_tails_p200:0_1_1:222 tr_slip_tails_m200:1_1_1:223 \
+	tr_slip_tails_p200:1_1_1:224 tr_cursor_slips:1_1_1:194
 TOP_LONG_ARGS := +LEN=20
 
 CONFIG ?= 0_0_1

@@ -325,13 +325,13 @@
       // FFE and DFE taps
       for (int j = 0; j < 32; j++) begin
         if (!g_ffe || !s.ffe_mask[j]) continue;
-        if (tr_enable != 0 && j == cursor_k) continue;
+        if (tr_hold_taps() && j == cursor_k) continue;
         s.delta[j] = -rnd(e * vget(2 * s.k + 1 - j) * 8, sh_ffe);
         s.upd_mask[j] = 1;
       end
       for (int j = 1; j <= 16; j++) begin
         if (!g_dfe || !s.dfe_mask[j-1]) continue;
-        if (tr_enable != 0 && j == 1) continue;
+        if (tr_hold_taps() && j == 1) continue;
         s.delta[W_DFE+j-1] = rnd(e * dget(s.k - j) * 16384, sh_dfe);
         s.upd_mask[W_DFE+j-1] = 1;
       end

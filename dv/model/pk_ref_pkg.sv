@@ -1064,7 +1064,7 @@ package pk_ref_pkg;
       soft_v = sat(rnd(z, 8), 12);
       err = sat(rnd(e, 8), 12);
       d_ring[s.k%32] = dlev;
-      if (tr_enable != 0) tr_decision(s, z, dlev);
+      if (tr_enable != 0) tr_decision(s, z, dlev, st);
 
       adapt_symbol(s, err, st);
 

@@ -22,6 +22,9 @@
     longint tr_delta_at;  // first cycle of the new step correction
     longint tr_z_prev;
     int tr_d_prev;
+    longint tr_r_prev;  // cursor interpolant of the symbol before
+    longint tr_dec_count;  // dec_strobes since restart
+    bit tr_acq_done;  // acquisition gear ended
     bit tr_slip_seen;
     longint tr_last_slip;
     longint tr_sym_base[64];  // strobe of the cursor basepoint, by symbol
@@ -39,18 +42,44 @@
     longint tr_last_slip_cyc;
     real tr_tau_sum;  // detector output summed since the tests last cleared it
     longint tr_tau_count;
+    real tr_rho_sum;
+    longint tr_acq_end;  // decision that ended the acquisition gear, or -1
 
-    // TR_CFG FIELDS
+    // LOOP REGISTER FIELDS
+    function bit tr_en();
+      return cfg[R_TR_CFG][16];
+    endfunction
+
+    function bit tr_gear_en();
+      return cfg[R_TR_GEAR][16];
+    endfunction
+
+    function longint tr_gear_len();
+      return longint'(cfg[R_TR_GEAR][31:20]);
+    endfunction
+
+    function bit tr_anchor_en();
+      return cfg[R_TR_ANCHOR][16];
+    endfunction
+
+    function int tr_anchor_shift();
+      return int'(cfg[R_TR_ANCHOR][4:0]);
+    endfunction
+
+    // Loop shifts of the current symbol, acquisition or tracking
     function int tr_kp();
+      if (tr_gear_en() && !tr_acq_done) return int'(cfg[R_TR_GEAR][4:0]);
       return int'(cfg[R_TR_CFG][4:0]);
     endfunction
 
     function int tr_ki();
+      if (tr_gear_en() && !tr_acq_done) return int'(cfg[R_TR_GEAR][12:8]);
       return int'(cfg[R_TR_CFG][12:8]);
     endfunction
 
-    function bit tr_en();
-      return cfg[R_TR_CFG][16];
+    // c_K and b1 adapt only while the anchor holds the sampling phase
+    function bit tr_hold_taps();
+      return tr_enable != 0 && !tr_anchor_en();
     endfunction
 
     function bit [31:0] tr_status_word();
@@ -69,6 +98,8 @@
       tr_last_slip_cyc = -1;
       tr_tau_sum = 0.0;
       tr_tau_count = 0;
+      tr_rho_sum = 0.0;
+      tr_acq_end = -1;
     endfunction
 
     function void tr_restart();
@@ -82,6 +113,10 @@
       tr_delta_pend = 0;
       tr_z_prev = 0;
       tr_d_prev = 0;
+      tr_r_prev = 0;
+      tr_dec_count = 0;
+      tr_acq_done = 0;
+      tr_acq_end = -1;
       tr_slip_seen = 0;
       tr_last_slip = 0;
       tr_due_cyc.delete();
@@ -252,16 +287,40 @@
       end
     endfunction
 
-    // MUELLER-MULLER DETECTOR AND PI LOOP, once per decision
-    function void tr_decision(pk_ref_sym s, longint z, int dlev);
+    // MUELLER-MULLER DETECTORS AND PI LOOP, once per decision
+    // st is the sequencer state in the dec_strobe cycle, the one that set the mode of symbol k.
+    function void tr_decision(pk_ref_sym s, longint z, int dlev, int st);
+      longint r = vget(2 * longint'(s.k) + 1 - cursor_k);
       longint tau = z * tr_d_prev - tr_z_prev * longint'(dlev);
+      longint rho = r * tr_d_prev - tr_r_prev * longint'(dlev);
+      longint theta = tau;
+      int kp;
+      int ki;
+
+      // gear of this symbol
+      if (!tr_acq_done) begin
+        if (tr_gear_len() == 0) tr_acq_done = st == SEQ_TRAIN || st == SEQ_DATA || st == SEQ_FAIL;
+        else tr_acq_done = tr_dec_count >= 64 * tr_gear_len();
+        if (tr_acq_done) begin
+          tr_acq_end = n_dec;
+          if (verbose > 0)
+            $display("[model] cyc %0d symbol %0d ends the acquisition gear, I %0d", cyc, s.k,
+                     tr_integ);
+        end
+      end
+      kp = tr_kp();
+      ki = tr_ki();
+      tr_dec_count++;
+
+      if (tr_anchor_en()) theta = tau + rnd(rho * 64, tr_anchor_shift());
       tr_tau_sum += real'(tau);
+      tr_rho_sum += real'(rho);
       tr_tau_count++;
       tr_apply_delta();
       if (tr_en()) begin
-        longint ir = tr_integ + ((tau * 65536) >>> tr_ki());
+        longint ir = tr_integ + ((theta * 65536) >>> ki);
         longint i = sat_range(ir, TR_I_MAX);
-        longint dr = i + ((tau * 65536) >>> tr_kp());
+        longint dr = i + ((theta * 65536) >>> kp);
         longint d = sat_range(dr, TR_DELTA_MAX);
         if (i != ir || d != dr) begin
           cnt_inc[CNT_SAT_TR]++;
@@ -279,6 +338,7 @@
       tr_delta_at = cyc + 1;
       tr_z_prev = z;
       tr_d_prev = dlev;
+      tr_r_prev = r;
     endfunction
 
     function longint sat_range(longint v, longint lim);

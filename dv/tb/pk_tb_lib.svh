@@ -312,6 +312,15 @@ task automatic run_test(input string name);
     "tr_slip": test_tr_slip();
     "tr_cursor_slips": test_tr_cursor_slips();
     "tr_drift": test_tr_drift();
+    "tr_settle_m200": test_tr_settle(-200.0);
+    "tr_settle_m100": test_tr_settle(-100.0);
+    "tr_settle_0": test_tr_settle(0.0);
+    "tr_settle_p100": test_tr_settle(100.0);
+    "tr_settle_p200": test_tr_settle(200.0);
+    "tr_cold_m200": test_tr_cold(-200.0);
+    "tr_cold_p200": test_tr_cold(200.0);
+    "tr_slip_tails_m200": test_tr_slip_tails(-200.0);
+    "tr_slip_tails_p200": test_tr_slip_tails(200.0);
 
     "accuracy": test_accuracy();
     "convergence": test_convergence();
