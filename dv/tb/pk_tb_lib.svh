@@ -321,6 +321,8 @@ task automatic run_test(input string name);
     "tr_cold_p200": test_tr_cold(200.0);
     "tr_slip_tails_m200": test_tr_slip_tails(-200.0);
     "tr_slip_tails_p200": test_tr_slip_tails(200.0);
+    "tr_gear_len": test_tr_gear_len();
+    "tr_hold": test_tr_hold();
 
     "accuracy": test_accuracy();
     "convergence": test_convergence();

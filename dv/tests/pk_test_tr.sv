@@ -347,9 +347,10 @@ endtask
 task automatic test_tr_cursor_slips();
   bit [31:0] d;
   int cursor = 24;
+  int settle = int'(setting("tr_converge", 3000));
   tr_link(4, 0.002, 0.1, -200.0, cursor);
   expect_lock(6000, 0);
-  wait_decisions(100);
+  wait_decisions(settle);
   tr_watch_lock = 1;
   tr_wait_slips(len_scale, 1, 6000 * len_scale);
   if (model.tr_one_sided_count == 0) fail("no interpolant took the one-sided form");
@@ -360,7 +361,7 @@ task automatic test_tr_cursor_slips();
   u_src.set_ppm(200.0);
   tr_restart_link(cursor, 0, 0);
   expect_lock(6000, 0);
-  wait_decisions(100);
+  wait_decisions(settle);
   tr_watch_lock = 1;
   tr_wait_slips(len_scale, 0, 8000 * len_scale);
   tr_watch_lock = 0;
@@ -551,4 +552,40 @@ task automatic test_tr_drift();
            model.n_dec - tr_n0, model.tr_slips, real'(c0) / 256.0, real'(lo) / 256.0,
            real'(hi) / 256.0);
   min_decisions = 5000;
+endtask
+
+// VARIANTS OF THE LOOP REGISTERS
+// An acquisition gear of fixed length and a stronger anchor, bit-exact through lock
+task automatic test_tr_gear_len();
+  tr_acq_len = 12;
+  tr_anchor_shift = 2;
+  test_tr_acquire(0.7, -100.0);
+endtask
+
+// The anchor off: c_K and b1 keep the words of the committed bank while the rest adapts
+task automatic test_tr_hold();
+  int first[32];
+  int now[32];
+  bit [31:0] d;
+  int cursor = 8;
+  tr_anchor_en = 0;
+  tr_gear_en = 0;
+  tr_adapt_force = int'(setting("tr_adapt_all", 47));
+  tr_link(4, 0.002, 0.2, 100.0, cursor);
+  expect_lock(6000, 0);
+  tr_capture_ffe(first);
+  if (first[cursor] != link_words[cursor]) fail("the cursor tap moved before lock");
+  wait_decisions(2000);
+  tr_capture_ffe(now);
+  qrd(12'(R_SHADOW + 4 * W_DFE), d);
+  $display("[tb] cursor word %0d, b1 word %0d, committed %0d and %0d", now[cursor],
+           int'(sext(longint'(d[23:0]), 24)), link_words[cursor], link_words[W_DFE]);
+  if (now[cursor] != link_words[cursor]) fail("the cursor tap adapted with the anchor off");
+  if (int'(sext(longint'(d[23:0]), 24)) != link_words[W_DFE])
+    fail("b1 adapted with the anchor off");
+  if (now[cursor+1] == first[cursor+1] && now[cursor-1] == first[cursor-1])
+    fail("the taps next to the cursor did not adapt");
+  read_monitors();
+  tr_report();
+  min_decisions = 2000;
 endtask
