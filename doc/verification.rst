@@ -289,8 +289,15 @@ per-landing run.
        lock held
    * - tr_cursor_slips
      - slips of both kinds between the cursor and the newest tap with a late
-       cursor, at -200 ppm and, after a restart, at +200 ppm, the one-sided
-       form, and a zero advance at cursor 0
+       cursor, at -200 ppm and, after a restart, at +200 ppm, with lock held
+       from 3,000 decisions after lock, the one-sided form, and a zero advance
+       at cursor 0
+   * - tr_gear_len
+     - acquisition from -100 ppm with an acquisition gear of 768 decisions
+       (TR_GEAR.LEN = 12) and the anchor at S = 2
+   * - tr_hold
+     - the anchor and the gears off with every group adapting: c_K and b1
+       keep their committed words while the taps next to the cursor adapt
    * - tr_drift
      - a run at +200 ppm with every group adapting, the FFE read by capture
        at the end of TRAIN and every 2,500 decisions, its energy centroid
