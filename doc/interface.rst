@@ -68,6 +68,11 @@ Ports
      - in
      - 1
      - asynchronous reset, active low, deasserted through a two-flop synchronizer
+   * - test_mode
+     - in
+     - 1
+     - scan test mode, low in function. High bypasses the reset synchronizer, so rst_n
+       drives every asynchronous reset of the block directly
    * - adc_strobe
      - in
      - 1
@@ -107,15 +112,15 @@ Ports
    * - prdata
      - out
      - 32
-     - APB4 read data, zero when not reading
+     - APB4 read data, registered, zero outside the completing access phase of a read
    * - pready
      - out
      - 1
-     - high except while the block is in reset (zero wait states)
+     - high except while the block is in reset and in a wait state (see "APB timing")
    * - pslverr
      - out
      - 1
-     - error response, valid in the access phase
+     - error response, registered, high only in the completing access phase
    * - dec_strobe
      - out
      - 1
@@ -517,10 +522,12 @@ stays pending through the cycle after the edge, and its EVENT bit and, for a
 capture, the new contents of S are visible from the second cycle after the
 edge. While a request is pending, STATUS.COMMIT_PEND (STATUS.CAPTURE_PEND) is
 set, and these accesses get PSLVERR and change nothing: a write to S, a second
-CMD.COMMIT, a CMD.CAPTURE, and during a capture also every read of S. Reads of
-S during a commit return S, which is the set under test. The request itself
-counts as pending from its own access phase, so a second request in the next
-access phase is refused. A commit therefore
+CMD.COMMIT, a CMD.CAPTURE, and during a capture also every read of S. An
+access is refused when the request is pending in its decode cycle (see "APB
+timing"). Reads of S during a commit return S, which is the set under test.
+The flags rise in the cycle after the access phase of the request, which is
+the earliest setup phase of the next transfer, so a second request right
+behind the first is refused. A commit therefore
 lands exactly the set that was tested, and a capture overwrites no write that
 software believes done.
 
@@ -659,32 +666,57 @@ before the subtract cycle.
 Update
 ^^^^^^
 
-When sample m is updated, every tap of its phase changes by sign-error LMS:
+Sign-error LMS updates the taps of one phase per sample. The error comes from
+one of two sources:
 
-    h[p][j] = sat(h[p][j] + sgn(r_m) * t(i_m - j) * 2^(15 - s), 24)
+* the residual r_m of the sample itself, from reset or restart until the
+  switch (see "Error source switch");
+* the sign of the symbol error of a decision, dec_error of symbol k, after the
+  switch.
 
-with sgn(0) = 0, t the level of the symbol (0 for a missing symbol) and s the
-step shift of the gear of sample m. The change is in LSBs of h (2^-23), so a
-tap moves by |t| * 2^-(s + 8), from 7 * 2^-8 at s = 0 down to 2^-23 for
-|t| = 1 at s = 15. The product is formed by shift and add, and the sum
-saturates to the S24F23 range before it is stored. The taps are
-updated six at a time. The update of taps 6q to 6q + 5 (q = 0..15) lands at
-the clock edge that ends cycle a_m + 2 + q, and v_{m+2}[j] is the value of the
-tap right after that edge. The two phases alternate, so the store serves six
-reads and six writes for the update in every cycle.
+The residual carries the far-end signal. Once the far end talks and its eye is
+open, the far end alone decides the sign of r_m and the residual source levels
+off near -23 dB of misadjustment, where the hand-over needs about -30 dB. The
+symbol error no longer contains the far-end symbols, but it sees the residual
+echo through the interpolator and the FFE, several symbols late. Its update
+therefore uses the transmit levels filtered by the FFE taps as the regressor,
+and a finer step.
+
+Both sources use the same sweep. When sample m is updated, every tap j of its
+phase p changes by
+
+    h[p][j] = sat(h[p][j] + sgn(err_m) * g_m[j] * 2^(15 - s), 24)
+
+with sgn(0) = 0 and s the step shift of the gear of sample m. With the residual
+source err_m = r_m and g_m[j] = t(i_m - j), the level of the symbol (0 for a
+missing symbol). With the symbol-error source err_m = dec_error of the symbol
+chosen for sample m and g_m[j] is -1, 0 or 1 (see "Symbol-error regressor").
+The change is in LSBs of h (2^-23), so a tap moves by |g| * 2^-(s + 8), from
+7 * 2^-8 at s = 0 down to 2^-23 for |g| = 1 at s = 15. The product is formed
+by shift and add, and the sum saturates to the S24F23 range before it is
+stored. The taps are updated six at a time. The update of taps 6q to 6q + 5
+(q = 0..15) lands at the clock edge that ends cycle a_m + 2 + q, and
+v_{m+2}[j] is the value of the tap right after that edge. The two phases
+alternate, so the store serves six reads and six writes for the update in
+every cycle.
 
 Sample m is updated when it is not missing and, in cycle a_m + 1,
-EC_CFG.ADAPT_EN is set and EC_CFG.FREEZE is clear. An EC_CFG write with its
+EC_CFG.ADAPT_EN is set, EC_CFG.FREEZE is clear and, with the symbol-error
+source, a symbol is chosen for it. An EC_CFG or EC_ERR_GEAR write with its
 access phase at or before a_m is therefore in force for sample m.
 
-Let c_m be the number of samples updated since the latest of reset, restart
-and the last sample that found ADAPT_EN clear. Sample m uses the step shift
-SH0 while c_m < 1024 LEN0, SH1 while c_m < 1024 (LEN0 + LEN1), and SH2 after
-that. FREEZE holds c_m, so adaptation resumes in the gear it left. Clearing
-ADAPT_EN starts the schedule again from gear 0.
+Let c_m be the number of samples updated since the latest of reset, restart,
+the switch and the last sample that found ADAPT_EN clear. With the residual
+source sample m uses the step shift EC_CFG.SH0 while c_m < 1024 LEN0, SH1
+while c_m < 1024 (LEN0 + LEN1), and SH2 after that, with LEN0 and LEN1 of
+EC_CFG. With the symbol-error source the same rule takes SH0, SH1, SH2, LEN0
+and LEN1 from EC_ERR_GEAR. FREEZE holds c_m, so adaptation resumes in the gear
+it left. Clearing ADAPT_EN starts the schedule of the source in force again
+from gear 0.
 
-A tap moves |t| steps per update, 4 on average over the PAM-8 levels, so
-its mean movement is about two shifts above the step of its gear.
+With the residual source a tap moves |t| steps per update, 4 on average over
+the PAM-8 levels, so its mean movement is about two shifts above the step of
+its gear. With the symbol-error source it moves one step.
 
 A sample counts once in CNT_SAT_EC if its residual or the update of any of its
 taps saturates. The count is made at the edge that ends cycle a_m + 18.
@@ -695,15 +727,209 @@ taps saturates. The count is made at the edge that ends cycle a_m + 18.
    * - cycle
      - echo canceller, sample m of phase p
    * - a_m
-     - ADC strobe
+     - ADC strobe, and dec_strobe of symbol k when d_k = m
    * - a_m + 1
-     - r_m formed, the newest transmit term added last; EC_CFG and gear taken
+     - r_m formed, the newest transmit term added last; EC_CFG, EC_ERR_GEAR,
+       the source, the gear and the symbol chosen for sample m taken
    * - a_m + 2 + q, q = 0..15
      - update of taps 6q to 6q + 5 of phase p lands at the end of the cycle
    * - a_m + 18
      - CNT_SAT_EC counts sample m
    * - a_m + 33
      - r_{m+2} formed from v_{m+2}
+
+Error source switch
+^^^^^^^^^^^^^^^^^^^
+
+EC_ERR.STATE names the sequencer state from which decisions count towards the
+switch, and EC_ERR.AFTER how many of them, in units of 64. With STATE = 0 no
+decision counts and the residual source stays in force, which is the reset
+value. With STATE from 1 to 5 a decision counts when the sequencer state in its
+dec_strobe cycle has a code from STATE to 5 (DATA). This is the state that set
+the mode of the symbol, unless a budget ran out since. The count is 14 bits
+wide and never wraps, because it stops at the switch and 64 AFTER is at most
+16,320. The switch happens at the end of the dec_strobe cycle of the first
+counting decision at which the count, with that decision included, is at least
+64 AFTER. A write that lowers AFTER below the count, or that sets STATE from 0
+during DATA, therefore switches at the next counting decision. From the switch
+until restart or reset the symbol-error source is in force. Each decision is
+counted under EC_ERR as it stands in its dec_strobe cycle, so a write with its
+access phase before that cycle applies to it.
+
+We use STATE = 2 (BLIND) and AFTER = 16, so the canceller changes source 1,024
+decisions into the blind start, once the AGC has settled and the two-level
+decisions are usable. Writes of EC_ERR do not undo a switch that has happened.
+The count and the switch are cleared by reset and restart only. EC_CFG.ADAPT_EN
+and FREEZE do not stop the count.
+
+Decision samples
+^^^^^^^^^^^^^^^^
+
+The dec_strobe of symbol k falls exactly on the grid point of an ADC sample,
+because it comes LAT + 16 K = 16 (K + 3) cycles after the strobe of the cursor
+basepoint b(n_k - K). We call that sample d_k = b(n_k - K) + K + 3. Let
+h_k = 1 when the cursor interpolant lies at least half a sample after its
+basepoint (mu(n_k - K) >= 2^31), else h_k = 0. Without timing recovery
+h_k = 0. The sample nearest the cursor interpolant is then b(n_k - K) + h_k,
+and the sample top_k = d_k - 3 + h_k sits K samples after it, near tap 0.
+
+With the symbol-error source sample m is given a symbol as follows:
+
+* the symbol k with d_k = m, if there is one;
+* else the symbol k with d_k = m - 1, if there is one;
+* else none, and sample m is not updated.
+
+Symbols are normally 32 cycles apart, so symbol k updates the phase of d_k in
+the sweep of sample d_k and the other phase in the sweep of d_k + 1. Around a
+slip (the cursor basepoint moves by 0 or 2 samples instead of 1) two symbols
+can be 16 cycles apart, and then the second phase of the older symbol is never
+updated. When they are 48 cycles apart, sample d_k + 2 is not updated.
+
+Symbol-error regressor
+^^^^^^^^^^^^^^^^^^^^^^
+
+For every transmit symbol i the canceller keeps two filtered levels, the
+transmit levels through the even and through the odd FFE taps:
+
+    F_0(i) = sum_{l=0..15} q_{2l} * t(i - l)
+    F_1(i) = sum_{l=0..15} q_{2l+1} * t(i - l)                     (exact)
+
+with q_j = floor(c_j / 2^11) (S7F4), c_j the datapath coefficient of FFE tap j
+(S18F15, the upper 18 bits of its word in bank A), and q_j = 0 for a tap that
+the FFE mask in force for the datapath disables. F_0(i) and F_1(i) are formed
+for every symbol that enters the canceller, missing ones included (t = 0),
+from bank A and the FFE mask as they stand in cycle b_i + 1, in which symbol i
+enters. The canceller accumulates one product of each tap parity per cycle
+over the next 16 cycles, and F_0(i) and F_1(i) enter the filtered history at
+boundary i + 1, together with the next symbol. F(i) = 0 for i < 0 and for
+every symbol before reset or restart. The products are formed by shift and
+add, and only sgn(F) is kept.
+
+Let k be the symbol chosen for sample m and h = h_k. The regressor of tap j is
+
+    g_m[j] = sgn(F_{1-h}(i_m - 2 + h - j))      when d_k = m
+    g_m[j] = sgn(F_h(i_m - 2 - j))              when d_k = m - 1
+
+Tap j' of the FFE takes the residual of sample top_k - j' when every
+interpolant lies nearest its own sample, and the samples of phase p come from
+FFE taps of one parity only, so g_m follows the path from the ADC sample
+through the interpolator and the FFE to the slicer to within half a sample.
+The regressor reaches back to symbol i_m - 112, which the canceller keeps in
+its level and filtered histories.
+
+A fixed sign per phase, or a sign taken from the FFE taps next to the cursor,
+does not follow the path on long lines. Those FFEs spread their energy over
+many taps of alternating sign, so the loop gain of such an update changes sign
+inside the band and the canceller diverges.
+
+Step of the symbol-error source
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The update of symbol k reaches the taps 16 (K + 3) cycles after the cursor
+basepoint, up to 17 symbols, and its effect on the slicer is seen only in
+later decisions. That delay cuts the loop gain at which the update stays
+stable to about 0.09 of the undelayed value, so gear 0 of EC_ERR_GEAR starts
+four shifts (a factor of 16) below the step an undelayed loop could take. In a
+float64 run of 16,000 symbols on ch33 at mu = 0.4 (PAM-8 data from symbol
+12,000, otherwise as in "Design basis"), gear shifts of 4, 6 and 8 ended at a
+slicer misadjustment of -20.0 dB, and -20.4 dB with the full delay, while 8,
+10 and 12 ended at -44.9 and -44.6 dB.
+
+We use EC_ERR_GEAR = 0x0E02_CA80: SH0 8 for 2,048 updated samples (1,024
+symbols), SH1 10 up to 16,384, then SH2 12.
+
+Special cases
+^^^^^^^^^^^^^
+
+* Freeze. EC_CFG.FREEZE stops the updates of both sources and holds c_m. The
+  switch count goes on. The freeze of the adaptation engine (FREEZE.THR) does
+  not apply to the canceller.
+* Impulse burst. A symbol moves a tap by one step at most, whatever the size
+  of its error, so a burst of B symbols moves a tap by at most B steps of the
+  gear in force. The residual source moves a tap by at most 7 steps per sample.
+* Slip. Handled by the choice of symbols above. The regressor follows the
+  slip through d_k and h_k, and no update is repeated.
+* Transmit strobe faults. A missing transmit symbol has t = 0 in the estimate,
+  in the residual update and in F. A strobe dropped off the grid is replaced
+  by the missing symbol at its grid point.
+* Missing ADC sample. It is not updated, so the symbol chosen for it loses the
+  update of that phase.
+* Restart. Restart clears the switch and its count, c_m, both histories and the
+  symbols waiting for a sample. Decisions before restart are never used.
+
+Design basis
+^^^^^^^^^^^^
+
+The float64 model ``dv/python/pk_float_echo.py`` (``make float_echo``) runs the
+canceller on the echo channels with the strongest FFE boost (ch33 and ch17,
+30.4 and 28.6 dB of loss at half the symbol rate) and on ch27 of ec_converge,
+with the echo 9 dB above the far-end signal as in ec_converge, AWGN of 0.002
+and the far end talking from the first symbol: two-level decisions for 3,000
+symbols, the two-level PRBS until symbol 20,000, then PAM-8 data. The equalizer
+is the MMSE FFE, DFE and tail bank of each interpolator fraction, the timing is
+ideal, and the residual source uses shifts 6, 8 and 10 until the switch at
+symbol 2,048. The symbol-error gears are those above. We measure the
+misadjustment at the slicer: the power of the residual echo through the
+interpolator and the FFE over that of the whole echo through the same path.
+The hand-over needs -30 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - fraction or offset
+     - slicer misadjustment at symbol 9,000
+     - at symbol 30,000
+     - MSE at symbol 30,000
+   * - ch33
+     - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
+     - -42.7 to -43.4 dB
+     - -46.5 to -47.0 dB
+     - -25.6 to -26.3 dB
+   * - ch33
+     - +200 ppm, -200 ppm
+     - -42.2, -42.1 dB
+     - -46.1, -44.4 dB
+     - -25.4, -24.7 dB
+   * - ch17
+     - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
+     - -44.0 to -44.9 dB
+     - -51.1 to -51.8 dB
+     - -26.0 to -27.0 dB
+   * - ch17
+     - +200 ppm, -200 ppm
+     - -44.0, -43.4 dB
+     - -50.2, -46.8 dB
+     - -26.2, -24.1 dB
+   * - ch27
+     - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
+     - -44.4 to -45.7 dB
+     - -52.1 to -53.0 dB
+     - -32.8 to -34.7 dB
+   * - ch27
+     - +200 ppm, -200 ppm
+     - -43.3, -38.9 dB
+     - -44.1, -42.9 dB
+     - -30.6, -31.0 dB
+
+Every run is below -30 dB by symbol 9,000, 7,000 symbols after the switch, and
+stays there. The worst value after symbol 9,000 in the reports every 4,000
+symbols is -34.2 dB (ch27 at -200 ppm). The coefficient misadjustment stays
+between -19.6 and -25.4 dB, near where the residual source left it, because the
+part of the echo that the FFE does not pass to the slicer is invisible to the
+symbol error. The model applies the update of symbol k to both phases at
+sample d_k, up to two samples before the block does. On ch33 at mu = 0.5 it
+was run again with the update a further 27 samples late (the 17 symbols of
+K = 31). It ended at -46.6 dB, and at -46.1 and -44.2 dB at +200 and -200 ppm,
+as without the added delay.
+
+The same runs with the regressor signs taken from the path weight of the two
+samples around the cursor (interpolator weights times FFE taps K - 2 to
+K + 2) end at a slicer misadjustment of +1.7 to +9.4 dB on ch33 and ch17 for
+mu up to 0.8 and at both offsets, near -15 to -19 dB at mu = 0.95, and between
+-19.1 and -22.6 dB on ch27 for mu up to 0.4 and at +200 ppm. Fixed per-phase
+signs end between -19.0 and +7.2 dB on ch33 and between -19.9 and -31.4 dB on
+ch27.
 
 Coefficient access
 ^^^^^^^^^^^^^^^^^^
@@ -724,12 +950,13 @@ or during restart at the end of the cycle after its access phase. The written
 value replaces the coefficient at that edge.
 
 A write is pending from the cycle after its access phase through cycle u. A
-second write to the window while one is pending gets PSLVERR and changes
-nothing. Writes 33 or more cycles apart are never refused.
+write to the window whose decode cycle (see "APB timing") finds an earlier
+write pending gets PSLVERR and changes nothing. Writes whose access phases are
+34 or more cycles apart are never refused.
 
 A read returns h[p][j] sign-extended to 32 bits, as it stands after the edge
-that ends the setup phase of the read. When a write to the same coefficient is
-pending in the setup phase, the read returns the written value instead. Reads
+that ends the decode cycle of the read. When a write to the same coefficient is
+pending in the decode cycle, the read returns the written value instead. Reads
 are answered in their access phase and never get PSLVERR.
 
 Requests that meet on one coefficient:
@@ -756,7 +983,9 @@ Restart and reset
 ^^^^^^^^^^^^^^^^^
 
 Restart clears the transmit history (earlier symbols count as t = 0), the
-numbering of samples and symbols, the partial estimates and the gear count.
+filtered history, the numbering of samples and symbols, the partial estimates,
+the gear count, the error source switch and its count, and the symbols waiting
+for a sample.
 Restart cycles are the cycles in which CTRL.RESTART is set, from the cycle
 after the access phase that sets it, and the cycle of an internal restart. An
 update whose edge ends a restart cycle is dropped, so restart can cut the
@@ -767,8 +996,8 @@ before restart. A sample or transmit symbol whose strobe is in the last cycle
 before restart is ignored, because it would reach the canceller in the first
 restart cycle.
 
-The coefficients and EC_CFG are kept through restart, like the rest of the
-configuration. Reset clears every coefficient to zero.
+The coefficients, EC_CFG, EC_ERR and EC_ERR_GEAR are kept through restart,
+like the rest of the configuration. Reset clears every coefficient to zero.
 
 Line conditioner
 ~~~~~~~~~~~~~~~~
@@ -1016,8 +1245,7 @@ its span. A held c_K or a held b1 does not change this.
 rho_k is the same detector on a fixed reference path, the cursor interpolant
 with a tap weight of one, so it does not depend on the equalizer. Its mean is
 proportional to h(T) - h(-T) of the line's own response around the cursor
-interpolant, which is zero at one sampling phase of each channel and changes
-sign there. Added with a small gain it anchors the phase to the line over the
+interpolant, which changes sign near the peak of the line's pulse. Added with a small gain it anchors the phase to the line over the
 long term, while tau_k keeps the fast response. At equilibrium the mean of
 theta is zero, adaptation keeps the mean of tau near zero, and the phase sits
 where rho has zero mean. The FFE, c_K included, the whole DFE, the tail gains
@@ -1390,12 +1618,13 @@ MSE falls below THR_HANDOVER. With ADAPT_CFG.TRACK set the engine keeps
 tracking in DATA.
 
 A warm start loads a bank saved from an earlier link, together with its AGC
-gain. A cold start loads a single FFE tap of one at the cursor, every other FFE
-and DFE word zero, and keeps the reset AGC gain.
+gain. A cold start is the default. It loads three FFE taps around the cursor,
+0.375, 0.75 and 0.375 at taps K - 1, K and K + 1, every other FFE and DFE word
+zero, and keeps the reset AGC gain. CURSOR must then lie in 1 to 30.
 
-From a single cursor tap on a long line the two-level eye is closed. On the
-worst channel of our set a quarter of the raw decisions are wrong, and a DFE
-that adapts on them feeds its own errors back until it locks into a
+From the start bank on a long line the two-level eye is closed. On the worst
+channel of our set a quarter of the raw decisions are wrong, and a DFE that
+adapts on them feeds its own errors back until it locks into a
 self-sustaining error sequence. A cold start therefore differs from a warm one
 in these points:
 
@@ -1412,24 +1641,43 @@ in these points:
 * The FFE step of gear 0 is small, because a fast blind step lets the FFE
   settle on a wrong solution, often the inverted one. Gear 0 lasts only 64
   decisions of TRAIN.
+* The start bank is a low-pass at T/2. The FFE sees only noise above the
+  signal band (about half of its 32 dimensions), so LMS removes the gain of
+  the start bank there with a time constant of 2^sh / (sigma^2 G^2) decisions
+  (sigma the noise at the ADC, G the AGC gain), which on the worst channel is
+  over 10^6 decisions in gear 3. A single tap has a flat response and left
+  that noise in the equalizer for the whole run. The gain of 1.5 at DC keeps
+  enough gain at the upper band edge for BLIND on lines with a moderate loss.
+  With a gain of one, BLIND on one channel of our set did not reach
+  THR_BLIND within its budget.
 * The PRBS synchronization tolerates decision errors and an inverted
   equalizer (see "PRBS synchronization"), so SYNC can start before the eye is
   fully open.
 * ADAPT_CFG.GEAR_TRAIN starts the gear count at TRAIN, so the training steps do
   not depend on the length of the blind start.
-* The DFE steps of TRAIN are sixteen times those of a warm start, and TRAIN lasts
-  the longest TRAIN_CFG.MIN. BLIND leaves the FFE as a linear equalizer that
-  cancels the post-cursor ISI itself. TRAIN has to move that work to the DFE,
-  and at a low noise level the past symbols are almost a linear function of
-  the FFE's samples, so the error surface is nearly flat in that direction.
+* Gears 1 and 2 last 65,536 decisions together, as long as the longest
+  TRAIN_CFG.MIN, with an FFE step of 2^-13 and DFE steps sixteen times those
+  of the same warm gears. BLIND leaves the FFE as a linear equalizer that
+  cancels the post-cursor ISI itself, and TRAIN has to move that work to the
+  DFE along a direction in which the error surface is nearly flat. The FFE
+  step is close to the stability limit at the cold AGC gain, where the FFE
+  input power is about eight times that of a warm start. DATA runs in gear 3,
+  with steps two to four times those of a warm start at that gain.
+* MSE_CFG.SHIFT is 8, so lock follows the MSE over about 256 decisions. Over
+  64 decisions a burst of DFE decision errors lifts M above THR_LOCK_OFF
+  several times per 100,000 symbols even when the equalizer has converged to
+  24 dB.
 * FREEZE.THR is zero, because nearly every error of the blind start and of the
   first symbols after an inverted synchronization lies above any useful
   threshold.
 
 The far end must send the PRBS until the receiver has handed over, so the
 agreed training length must cover BLIND, SYNC and the whole of TRAIN_CFG.MIN.
-On the worst channel BLIND and SYNC take about 10,500 symbols, and the
-convergence run sends 80,000 symbols of PRBS.
+A hand-over that falls after the far end has changed to data never comes,
+because the MSE of TRAIN then stays near 25 and the link waits in TRAIN
+until its budget runs out. BLIND and SYNC take about 9,300 symbols on the
+worst channel and up to about 28,600 symbols on our set (ch12), so the cold runs
+send 100,000 symbols of PRBS.
 
 The cold start programs these registers. The others keep the values of a warm
 start. Builds with timing recovery also program the loop registers of "Start-up
@@ -1450,6 +1698,9 @@ with timing recovery".
    * - AGC_LEN
      - 0x800
      - 2,048 decisions in AGC
+   * - MSE_CFG
+     - 0x8
+     - m = 8
    * - TRAIN_CFG
      - 0x40FF_FFFF
      - MIN 65,535, VERIFY 255, MISMATCH 64
@@ -1458,14 +1709,14 @@ with timing recovery".
      - every group, BLIND, TRACK, DFE_HOLD, GEAR_TRAIN, tail gains after 512
        and poles after 2,048 decisions of TRAIN
    * - GEAR_FFE
-     - 0x0007_B9AE
-     - shifts 14, 13, 14, 15
+     - 0x0008_35AE
+     - shifts 14, 13, 13, 16
    * - GEAR_DFE
-     - 0x0006_B16E
-     - shifts 14, 11, 12, 13
+     - 0x0007_B16E
+     - shifts 14, 11, 12, 15
    * - GEAR_LEN
-     - 0x1001_0001
-     - L0 1, L1 64, L2 256
+     - 0x3C01_0001
+     - L0 1, L1 64, L2 960
    * - FREEZE
      - 0x0008_0000
      - THR 0, HOLD 8
@@ -1473,8 +1724,8 @@ with timing recovery".
      - 0x100
      - reset value, a gain of one
    * - bank words 0 to 47
-     - 0x20_0000 at the cursor, else 0
-     - one FFE tap of 1.0 at CURSOR
+     - 0x0C_0000, 0x18_0000 and 0x0C_0000 at K - 1, K and K + 1, else 0
+     - FFE taps 0.375, 0.75, 0.375 around CURSOR
 
 Sequencer
 ---------
@@ -1658,7 +1909,8 @@ rst_n
 
 rst_n is asynchronous and active low. Its assertion takes effect at once. Its
 deassertion is synchronized and takes effect on the second rising clock edge
-after rst_n rises. While the block is in reset:
+after rst_n rises. The last reset cycle is the cycle that ends at that edge.
+While the block is in reset:
 
 * pready, pslverr, prdata, dec_strobe, dec_symbol, dec_soft, dec_error, lock
   and alarm are low.
@@ -1667,8 +1919,22 @@ after rst_n rises. While the block is in reset:
 Reset clears every register of the block to its reset value, every bank and
 echo coefficient to zero and every counter and cause to zero. CTRL resets with RESTART set, so the
 datapath stays in restart until software clears it. In the first cycle after
-reset ends pready is high and an APB access completes normally. A strobe in
-that cycle is not taken, because the datapath is in restart.
+reset ends pready is high unless that cycle is the access phase of a transfer
+whose setup phase lay in reset. Such a transfer gets one wait state (see "APB
+timing") and then completes with the data and response of a normal access. A
+strobe in the first cycle after reset is not taken, because the datapath is in
+restart.
+
+Test mode
+~~~~~~~~~
+
+While test_mode is high the reset synchronizer is bypassed and rst_n itself
+drives every asynchronous reset of the block, so scan controls them directly.
+Assertion and deassertion then both take effect at once, and the first rising
+edge after rst_n rises is the first edge out of reset. rst_n must not rise
+within the recovery time of that edge (the tester sets the timing). test_mode
+is low in function and must change only while rst_n is low. With test_mode low
+the block behaves exactly as described in "rst_n".
 
 Soft restart
 ~~~~~~~~~~~~
@@ -1692,7 +1958,9 @@ ends cycle t + 1 (t being the access phase of the request), and an rmax change
 once its projections are done. A request pending when restart begins resolves
 by the same rule, counted from its own access phase, or at the edge that ends
 the first restart cycle if that time has already passed. Writes of CURSOR are
-allowed only while restart is set, and they apply at once.
+allowed only while restart is set, and they apply at once. Restart does not
+reset the APB slave. A setup phase in a restart cycle, the last one included,
+is decoded as usual and needs no wait state.
 
 In the first cycle after restart ends, an ADC strobe is taken and fixes the
 grid, and the sequencer is in AGC.
@@ -1700,8 +1968,10 @@ grid, and the sequencer is in AGC.
 Registers
 ---------
 
-The APB slave answers with zero wait states. An access completes in its access
-phase (psel and penable high). PSLVERR is given, with no state change, for:
+The APB slave answers with zero wait states, except for the first access
+after reset (see "APB timing"). An access is decoded in its setup phase and
+completes in its access phase (psel and penable high). PSLVERR is given, with
+no state change, for:
 
 * an address that is not mapped (including the echo coefficient window when
   EC_ENABLE = 0);
@@ -1711,12 +1981,12 @@ phase (psel and penable high). PSLVERR is given, with no state change, for:
 * a write of CURSOR while restart is not set;
 * a write of MSE_CFG.SHIFT outside 4 to 8, and a write of RMAX outside its range
   (a write with any bit above bit 21 set is outside it);
-* a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK.
+* a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK;
 * a write to the echo coefficient window while an earlier write to it is
   pending (see "Echo canceller").
 
 Reads of write-only bits return zero. Fields not listed read as zero and
-ignore writes.
+ignore writes. No register clears on read, and a read changes no state.
 
 .. list-table::
    :header-rows: 1
@@ -1940,12 +2210,12 @@ ignore writes.
      - EC_ERR
      - RW
      - 0
-     - [31:0] reserved for the fields of a later release, stored and read back
+     - [2:0] STATE (sequencer state code from which decisions count towards the switch, 0 keeps the residual source), [15:8] AFTER (decisions before the switch, units of 64)
    * - 0x0D4
      - EC_ERR_GEAR
      - RW
      - 0
-     - [31:0] reserved for the fields of a later release, stored and read back
+     - gears of the symbol-error source: [7:4] SH0, [11:8] SH1, [15:12] SH2 (step 2^-(SH + 8)), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
    * - 0x100
      - MSE
      - RO
@@ -1993,6 +2263,71 @@ The STATUS reset value shows restart active. Writes to an RW1C register clear
 the bits written as one. A cause or event that is set in the same cycle as it is
 cleared stays set.
 
+Software clears EVENT and ALARM_CAUSE by writing back the value it read. This
+clears exactly the bits that the read returned: a bit set at the edge that
+ends the read's decode cycle or later was not returned, is not written as one
+and stays set for the next read. Note that a counter write clears the whole
+count, including counts made after the read.
+
+APB timing
+~~~~~~~~~~
+
+We register the read data and the response at the end of the setup phase, so
+prdata and pslverr come from flops and no path runs from paddr to prdata in
+one cycle. APB holds paddr, pwrite, pwdata and pstrb stable from the setup
+phase into the access phase, so nothing is lost by deciding early.
+
+The decode cycle of a transfer is normally its setup phase (psel high, penable
+low). At the edge that ends the decode cycle the block takes:
+
+* the read value, from every register as it stands in the decode cycle;
+* the PSLVERR decision, from the address, pwrite, pwdata, pstrb and the state
+  in the decode cycle (pending requests, STATUS.SNAP_VALID, CTRL.RESTART and a
+  pending echo coefficient write).
+
+In the access phase that follows, pready is high, pslverr shows the decision,
+and prdata holds the read value (zero for a write or a refused access). An
+accepted write takes effect at the edge that ends its access phase, and a
+request (commit, capture, rollback, rmax change, AGC gain) is issued in that
+access phase. Outside the completing access phase prdata is zero and pslverr
+is low.
+
+A read therefore returns the value sampled by the edge that ends its decode
+cycle. A change made at that edge or later (an event, a count, a flag of the
+monitor or the sequencer) is not in the value read, and stays for the next
+read. Wherever this note says that software sees a value from cycle c, a read
+whose decode cycle is c or later returns it. A read whose setup phase
+immediately follows the access phase of a write (back to back) returns the
+written value.
+
+A setup phase in a cycle in which the block is in reset (see "rst_n") is not
+decoded. The first access phase after it finds no decode and gets one wait
+state: pready is low in that cycle, which becomes the decode cycle, and the
+access completes in the next cycle with pready high. The same holds for an
+access phase that has no setup phase. Every other transfer has zero wait
+states. Restart does not reset the APB slave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setup phase in cycle s
+     - decode cycle
+     - pready low in
+     - access completes in
+   * - outside reset
+     - s
+     - none
+     - s + 1
+   * - in reset (the last reset cycle at the latest)
+     - s + 1
+     - s + 1
+     - s + 2
+
+A CMD.ROLLBACK write whose decode cycle finds STATUS.SNAP_VALID set and whose
+access phase finds it clear (an internal restart in the decode cycle) is
+answered without PSLVERR and requests no rollback, as the restart drops any
+armed rollback.
+
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -2004,5 +2339,28 @@ Accesses that meet
 * A write of AGC_GAIN outside restart races the gain integrator. The written
   value wins in the cycle of the write, and the integrator continues from it.
 * A write of ALARM_CAUSE or EVENT in the cycle a bit is set leaves that bit set.
+* A read and an event that meet on one register (an EVENT or ALARM_CAUSE bit, a
+  counter, a STATUS bit or a status value) are ordered by the edge at which the
+  event changes the register. Inside the register block an EVENT or
+  ALARM_CAUSE bit is set and a counter counts at the edge that ends the cycle
+  of its event pulse. A STATUS bit or a status value (MSE, SNR, GOOD_MSE,
+  BLW_EST, AGC_GAIN, TR_STATUS) changes at the edge at which its source
+  changes. With the decode cycle d of the read:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - edge of the change
+       - the read returns
+       - afterwards
+     * - the edge that ends d - 1 or an earlier edge
+       - the new value
+       - a write back of the value read clears the bit
+     * - the edge that ends d (the setup edge), d + 1 (the access edge) or a
+         later edge
+       - the old value
+       - the bit stays set through a write back, and the count is in the next
+         read
+
 * CTRL.RESTART written to 1 while a commit or capture is pending completes it at
   once under the restart rules.

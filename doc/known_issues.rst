@@ -20,15 +20,13 @@ because the loop pulls in too slowly at 200 ppm:
   (decision 451 on 0_1_1) while the loop integrator has reached only about
   -40 ppm, and the integrator then moves with a time constant of about 512
   decisions (KP 10, KI 19), so it stands at -64.7 ppm when the test checks it.
-  The test follows the start-up of "Loop and adaptation" (KI of 31 until SYNC,
-  then 19, and no FFE update before TRAIN), but the rule there that the loop
-  holds the far end's frequency by the end of SYNC cannot be met with it,
-  because SYNC lasts about 31 decisions (at most about 270). Once the FFE
-  adapts it absorbs part of the phase error, and the integrator moves only
-  with what is left. A KI of 17 made tr_slip fail, and holding the FFE fixed
-  until DATA took the integrator to -186 ppm but lost lock at decision 2,392.
-  The loop start-up needs a faster acquisition gear or a longer frequency
-  phase before TRAIN.
+  The test follows the former start-up (KI of 31 until SYNC, then 19, and no
+  FFE update before TRAIN), with which the loop cannot hold the far end's
+  frequency by the end of SYNC, because SYNC lasts about 31 decisions (at
+  most about 270). Once the FFE adapts it absorbs part of the phase error, and
+  the integrator moves only with what is left. A KI of 17 made tr_slip fail,
+  and holding the FFE fixed until DATA took the integrator to -186 ppm but
+  lost lock at decision 2,392.
 * tr_cursor_slips (0_1_1 and 1_1_1). At -200 ppm the phase error grows to
   about 0.15 sample while the integrator crawls, and lock drops (cycle 34,948
   on 1_1_1). With cursor 0 the link does not get past SYNC.
@@ -81,8 +79,8 @@ Missed or unmeasured targets
   Acquisition from a phase offset (tr_acquire_phase, build 0_1_1), from
   +200 ppm (tr_acquire_fast) and slips at full ppm with the tail sections on
   (tr_slip) pass, the last two in both timing builds.
-* Coverage (90 % of lines and branches), the SymbiYosys proofs and the place
-  and route run (``make pnr``) have not been run.
+* Coverage (90 % of lines and branches) and the place and route run
+  (``make pnr``) have not been run.
 * Timing after routing. ``make synth`` placed build 1_1_1 from the RTL before
   the sign-error canceller update and the biquad input shift with a setup
   slack of +0.86 ps and a hold slack of +31.1 ps at the worst of the two
@@ -140,6 +138,17 @@ Verification gaps
   minutes it aims at. Most of it is the Verilator generation and C++
   compilation of the five top-level builds, which need about 5 GB each in
   Verilator and take turns for that step.
+* The region proof (``make formal``, mon_region) runs at 6-bit poles and a
+  4-bit rmax, and it assumes the refusals of pk_regs and the proposal contract
+  of pk_adapt instead of including them. A run at 8-bit poles with 6 fraction
+  bits did not finish its induction within 6 minutes. The full-width
+  arithmetic is covered by simulation only.
+* mon_region needs about 90 s of one core. On this machine under a load of 25
+  from other builds one run passed the 270 s limit and failed, so ``make
+  formal`` should not share its cores with the top-level builds.
+* The sequencer bound (seq_live) holds up to the first lock and for non-zero
+  budgets only. After the first lock the DATA budget stops by design, and a
+  zero budget has no limit.
 * The mutant rows of logic added after the draw (M32 to M34, M40, M41, M50 to
   M54) were chosen by hand on that logic, not drawn by ``dv/mutants/draw.sh``.
 
