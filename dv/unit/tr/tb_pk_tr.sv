@@ -54,6 +54,8 @@ module tb_pk_tr;
   wire  [31:0] tr_status;
   wire         tr_slip_evt;
   wire         tr_sat_evt;
+  wire         tr_cur_valid;
+  wire         tr_cur_half;
 
   always #1.5 clk = ~clk;
 
@@ -79,7 +81,9 @@ module tb_pk_tr;
       .tr_sym_num  (tr_sym_num),
       .tr_status   (tr_status),
       .tr_slip_evt (tr_slip_evt),
-      .tr_sat_evt  (tr_sat_evt)
+      .tr_sat_evt  (tr_sat_evt),
+      .tr_cur_valid(tr_cur_valid),
+      .tr_cur_half (tr_cur_half)
   );
 
   bind pk_tr pk_tr_chk u_chk (
