@@ -91,15 +91,29 @@ training lengths, echo level, loop shifts, equalizer adaptation, noise) from
 ``dv/tests/cases/link.txt``, and a plusarg of the same name in capitals
 (``+TR_KP=10``) overrides a setting for one run.
 
-Under double talk the far-end signal mostly decides the direction of each
-canceller update, so the residual echo falls with the step and convergence
-slows with it. From zero under double talk the gears take tens of thousands of
-symbols to the residual that the hand-over needs, about -30 dB of
-misadjustment at an echo 9 dB above the far end. Only ec_converge starts the
-canceller from zero. The other echo tests and the timing tests in echo
-builds load the channel's echo path into the window during restart, as
-software that keeps its echo estimate across a restart would, and adapt in
-the tracking gear.
+Under double talk the far-end signal mostly decides the sign of the raw
+residual, so the residual source levels off near -23 dB of misadjustment,
+short of the -30 dB that the hand-over needs at an echo 9 dB above the far
+end. The ec_err tests therefore program the error source switch of the
+specification (EC_ERR with STATE 2 and AFTER 16, EC_ERR_GEAR 0x0E02_CA80), so
+the canceller adapts on the symbol error from 1,024 decisions into BLIND.
+ec_converge keeps the residual source throughout and starts the far end
+after a silent lead-in. ec_converge and the ec_err tests start the canceller
+from zero. The other echo tests and the timing tests in echo builds load the
+channel's echo path into the window during restart, as software that keeps
+its echo estimate across a restart would, and adapt in the tracking gear.
+
+The misadjustment that the echo tests print and check is that of the
+coefficients against the channel's echo path (the best of three strobe
+alignments). After the switch it stays near where the residual source left
+it, because the symbol error does not see the part of the echo that the FFE
+does not pass to the slicer. The tests check it against -15 dB
+(``ec_mis_limit``). The misadjustment at the slicer, which the hand-over
+depends on, is not computed at the top level, so lock stands for it. The
+ec_err tests print it every ``ec_trace`` decisions with the MSE, the
+sequencer state and the source in force. For the drift runs the channel BFM
+lengthens the echo path by a fraction of a cycle (``set_echo_delay``), blending
+the echo of the two whole delays around it.
 
 A fixed FFE bank equalizes only near the interpolator fraction it was
 computed for, and a frequency offset sweeps that fraction. The timing tests
@@ -255,12 +269,33 @@ per-landing run.
      - off-grid, missing and stopped transmit strobes while the canceller
        tracks, the watchdog dropping lock, strobes back on and off the grid,
        then a restart on the new transmit phase with lock held and the
-       misadjustment checked
+       misadjustment checked (the long run with the switch to the
+       symbol error)
    * - ec_reset
      - rst_n alone and restart alone in mid-traffic, with a window access and
        a transmit strobe in the first cycle after each (that restart starts
        on an odd far-end sample, so the bank and cursor move by one
        interpolant), then a restart released at an ADC strobe
+   * - ec_err_switch
+     - fixed equalizer banks, the canceller from zero and the far end talking
+       from the first symbol, the switch to the symbol error after 1,024
+       decisions of BLIND and on, lock, freeze, an EC_ERR write of zero after
+       the switch, a cleared enable and other symbol-error gears, a drift of
+       the hybrid gain by 2 % and of the echo delay by 1 cycle over 2,000
+       decisions with lock watched, then a restart of the local end while the far end sends PAM-8
+       data, back to lock
+   * - ec_err_cold, ec_err_cold_fast, ec_err_cold_slow (long)
+     - the cold start of the specification with the far end talking from the
+       first symbol (100,000 symbols of two-level PRBS, then data), every
+       group adapting, the canceller from zero with the switch, to lock
+       within 150,000 symbols, on 1_0_1 and on 1_1_1 at +200 and -200 ppm
+       with the timing start-up of the specification
+   * - ec_err_restart (long)
+     - two restarts of the local end while the far end sends PAM-8 data, each
+       back to lock within the bound and tracked with lock watched
+   * - ec_err_drift (long)
+     - the hybrid gain up by 8 % and the echo delay by 4 cycles over 16,000
+       decisions of DATA, with lock watched
    * - tr_acquire_phase, tr_acquire_fast, tr_acquire_slow
      - acquisition to lock from a sampling phase offset and from +200 and
        -200 ppm, with the integrator checked against the offset

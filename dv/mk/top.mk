@@ -39,6 +39,7 @@ TOP_TESTS := \
 	bank_rmax:0_0_0:66 \
 	ec_converge:1_0_1:71 ec_window:1_0_1:72 ec_tx_faults:1_0_1:73 ec_reset:1_0_1:74 \
 	main_clean:1_0_1:75 apb_regs:1_0_1:76 apb_read_events:1_0_1:77 reset_apb_edges:1_0_1:78 \
+	ec_err_switch:1_0_1:79 \
 	tr_acquire_phase:0_1_1:81 tr_acquire_fast:0_1_1:82 tr_acquire_slow:0_1_1:83 \
 	tr_slip:0_1_1:84 tr_cursor_slips:0_1_1:85 tr_drift:0_1_1:86 apb_regs:0_1_1:87 \
 	tr_acquire_fast:1_1_1:91 tr_acquire_slow:1_1_1:92 tr_slip:1_1_1:93 tr_cursor_slips:1_1_1:94 \
@@ -55,6 +56,8 @@ TOP_TESTS += \
 # Long versions, outside the per-landing run
 TOP_LONG_TESTS := \
 	ec_converge:1_0_1:171 ec_tx_faults:1_0_1:173 \
+	ec_err_cold:1_0_1:271 ec_err_cold_fast:1_1_1:272 ec_err_cold_slow:1_1_1:273 \
+	ec_err_restart:1_0_1:274 ec_err_drift:1_0_1:275 \
 	tr_acquire_fast:0_1_1:182 tr_acquire_slow:0_1_1:183 tr_slip:0_1_1:184 \
 	tr_cursor_slips:0_1_1:185 tr_drift:0_1_1:186 \
 	tr_acquire_fast:1_1_1:191 tr_acquire_slow:1_1_1:192 tr_slip:1_1_1:193 tr_drift:1_1_1:195

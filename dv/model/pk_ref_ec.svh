@@ -26,6 +26,16 @@
     int ec_wr_index;
     int ec_wr_value;
 
+    // SYMBOL-ERROR SOURCE
+    localparam int EC_ERR_COUNT_MAX = 16383;
+    bit ec_err_src;  // the switch has happened
+    int ec_err_count;  // counting decisions before the switch
+    int ec_f_sign[2][TX_RING];  // sgn F_0 and F_1 by transmit symbol
+    longint ec_f_count;  // symbols whose filtered levels are formed
+    longint ec_dec_cyc[$];  // decisions waiting for a sample: dec_strobe cycle,
+    int ec_dec_sign[$];  // sign of dec_error
+    bit ec_dec_half[$];  // and h_k
+
     // update of one sample, from its residual to its saturation count
     bit job_on[EC_JOBS];
     longint job_a[EC_JOBS];  // strobe cycle
@@ -34,6 +44,10 @@
     longint job_r[EC_JOBS];
     bit job_missing[EC_JOBS];
     bit job_update[EC_JOBS];
+    bit job_err[EC_JOBS];  // symbol-error source
+    int job_sign[EC_JOBS];  // sgn of dec_error of the chosen symbol
+    bit job_own[EC_JOBS];  // the chosen symbol has d_k = m
+    bit job_half[EC_JOBS];  // its h_k
     int job_shift[EC_JOBS];
     bit job_sat[EC_JOBS];
     bit job_cut[EC_JOBS];
@@ -43,6 +57,9 @@
     longint ec_updates;
     longint ec_sat_count;
     longint ec_wr_landed;
+    longint ec_err_updates;
+    longint ec_switch_dec;  // decision number of the switch, -1 before it
+    longint ec_switch_cyc;
 
     function bit is_ec_coef(int unsigned a);
       return ec_enable != 0 && a >= R_EC_COEF && a <= R_EC_COEF + 4 * (2 * EC_TAPS - 1);
@@ -57,12 +74,23 @@
       return cfg[R_EC_CFG][1];
     endfunction
 
+    // Gears of EC_CFG for the residual source, of EC_ERR_GEAR after the switch
     function int ec_gear_shift();
-      longint len0 = longint'(cfg[R_EC_CFG][23:16]) * 1024;
-      longint len1 = longint'(cfg[R_EC_CFG][31:24]) * 1024;
-      if (ec_gear_count < len0) return int'(cfg[R_EC_CFG][7:4]);
-      if (ec_gear_count < len0 + len1) return int'(cfg[R_EC_CFG][11:8]);
-      return int'(cfg[R_EC_CFG][15:12]);
+      bit [31:0] g = ec_err_src ? cfg[R_EC_ERR_GEAR] : cfg[R_EC_CFG];
+      longint len0 = longint'(g[23:16]) * 1024;
+      longint len1 = longint'(g[31:24]) * 1024;
+      if (ec_gear_count < len0) return int'(g[7:4]);
+      if (ec_gear_count < len0 + len1) return int'(g[11:8]);
+      return int'(g[15:12]);
+    endfunction
+
+    // EC_ERR FIELDS
+    function int ec_err_state();
+      return int'(cfg[R_EC_ERR][2:0]);
+    endfunction
+
+    function int ec_err_after();
+      return int'(cfg[R_EC_ERR][15:8]);
     endfunction
 
     // RESET AND RESTART
@@ -75,6 +103,7 @@
       ec_updates = 0;
       ec_sat_count = 0;
       ec_wr_landed = 0;
+      ec_err_updates = 0;
       tx_wdog_exp = 0;
       foreach (job_on[i]) job_on[i] = 0;
     endfunction
@@ -86,6 +115,14 @@
       ec_samples = 0;
       ec_gear_count = 0;
       adc_missing = 0;
+      ec_err_src = 0;
+      ec_err_count = 0;
+      ec_f_count = 0;
+      ec_switch_dec = -1;
+      ec_switch_cyc = -1;
+      ec_dec_cyc.delete();
+      ec_dec_sign.delete();
+      ec_dec_half.delete();
     endfunction
 
     function void ec_release();
@@ -152,6 +189,77 @@
       return (v > 0) ? 1 : (v < 0) ? -1 : 0;
     endfunction
 
+    // FILTERED LEVELS
+    // Called at the start of a cycle, so bank A and the mask are the values standing in it.
+    // Symbol i takes them in the cycle before the grid point of symbol i + 1.
+    function void ec_filter_levels();
+      longint i = tx_count - 1;
+      if (!tx_grid_valid || cyc != tx_next_grid - 1 || i < ec_f_count) return;
+      for (int par = 0; par < 2; par++) begin
+        longint f = 0;
+        for (int l = 0; l < 16; l++) begin
+          int j = 2 * l + par;
+          if (ffe_mask_dp[j]) f += longint'(bank_a[j] >>> 17) * tx_level(i - l);
+        end
+        ec_f_sign[par][i%TX_RING] = sgn(f);
+      end
+      ec_f_count = i + 1;
+    endfunction
+
+    function int ec_f(int par, longint i);
+      if (i < 0 || i >= ec_f_count || i < ec_f_count - TX_RING) return 0;
+      return ec_f_sign[par][i%TX_RING];
+    endfunction
+
+    // DECISIONS, in the dec_strobe cycle
+    function void ec_decision(pk_ref_sym s, longint err, int st);
+      bit half = 0;
+      if (tr_enable != 0) begin
+        longint c = 2 * longint'(s.k) + 1 - cursor_k;
+        half = c >= 0 && tr_mu[c%TR_RING] >= (NCO_ONE >>> 1);
+      end
+      ec_dec_cyc.push_back(cyc);
+      ec_dec_sign.push_back(sgn(err));
+      ec_dec_half.push_back(half);
+      while (ec_dec_cyc.size() > 0 && ec_dec_cyc[0] < cyc - 64) begin
+        void'(ec_dec_cyc.pop_front());
+        void'(ec_dec_sign.pop_front());
+        void'(ec_dec_half.pop_front());
+      end
+
+      // switch count
+      if (ec_err_src || ec_err_state() == 0 || st < ec_err_state() || st > SEQ_DATA) return;
+      if (ec_err_count < EC_ERR_COUNT_MAX) ec_err_count++;
+      if (ec_err_count >= 64 * ec_err_after()) begin
+        ec_err_src = 1;
+        ec_gear_count = 0;
+        ec_switch_dec = n_dec;
+        ec_switch_cyc = cyc;
+        if (verbose > 0)
+          $display("[model] cyc %0d echo canceller switches to the symbol error at k %0d", cyc,
+                   s.k);
+      end
+    endfunction
+
+    // Symbol for the sample of cycle a: d_k = m first, then d_k = m - 1
+    function bit ec_choose(longint a, output int sign, output bit own, output bit half);
+      foreach (ec_dec_cyc[i])
+        if (ec_dec_cyc[i] == a) begin
+          sign = ec_dec_sign[i];
+          half = ec_dec_half[i];
+          own = 1;
+          return 1;
+        end
+      foreach (ec_dec_cyc[i])
+        if (ec_dec_cyc[i] == a - 16) begin
+          sign = ec_dec_sign[i];
+          half = ec_dec_half[i];
+          own = 0;
+          return 1;
+        end
+      return 0;
+    endfunction
+
     // ESTIMATE AND RESIDUAL OF ONE SAMPLE, in its strobe cycle
     function longint ec_residual(longint x);
       longint m = ec_samples;
@@ -173,6 +281,7 @@
       job_r[slot] = r;
       job_missing[slot] = adc_missing;
       job_update[slot] = 0;
+      job_err[slot] = 0;
       job_shift[slot] = 0;
       job_sat[slot] = !adc_missing && (r != rr);
       job_cut[slot] = 0;
@@ -191,6 +300,14 @@
       return tx_count > 0 && cyc == tx_cycle_ring[(tx_count-1)%TX_RING] + 1;
     endfunction
 
+    // Regressor of tap j for the symbol-error update of job i
+    function int ec_regressor(int i, int j);
+      longint base = job_newest[i] - 2 - j;
+      int h = int'(job_half[i]);
+      if (job_own[i]) return ec_f(1 - h, base + h);
+      return ec_f(h, base);
+    endfunction
+
     // UPDATES, WRITES AND COUNTS AT THE EDGE THAT ENDS THIS CYCLE
     function void ec_cycle(bit restart_now);
       int q;
@@ -206,10 +323,17 @@
             continue;
           end
           if (!job_missing[i] && ec_adapt_en() && !ec_freeze()) begin
-            job_update[i] = 1;
-            job_shift[i] = ec_gear_shift();
-            ec_gear_count++;
-            ec_updates++;
+            if (!ec_err_src) job_update[i] = 1;
+            else if (ec_choose(job_a[i], job_sign[i], job_own[i], job_half[i])) begin
+              job_update[i] = 1;
+              job_err[i] = 1;
+              ec_err_updates++;
+            end
+            if (job_update[i]) begin
+              job_shift[i] = ec_gear_shift();
+              ec_gear_count++;
+              ec_updates++;
+            end
           end else if (!ec_adapt_en()) begin
             ec_gear_count = 0;
           end
@@ -224,7 +348,8 @@
             int p = job_phase[i];
             for (int j = EC_LANES * q; j < EC_LANES * q + EC_LANES; j++) begin
               if (job_update[i]) begin
-                longint s = longint'(sgn(job_r[i])) * tx_level(job_newest[i] - j);
+                longint s = job_err[i] ? longint'(job_sign[i]) * ec_regressor(i, j) :
+                    longint'(sgn(job_r[i])) * tx_level(job_newest[i] - j);
                 if (s != 0) begin
                   longint hn = longint'(ec_h[p][j]) + s * (64'sd1 <<< (15 - job_shift[i]));
                   ec_h[p][j] = int'(sat(hn, EC_COEF_W));

@@ -1106,6 +1106,7 @@ package pk_ref_pkg;
       err = sat(rnd(e, 8), 12);
       d_ring[s.k%32] = dlev;
       if (tr_enable != 0) tr_decision(s, z, dlev);
+      if (ec_enable != 0) ec_decision(s, err, st);
 
       adapt_symbol(s, err, st);
 
@@ -1408,6 +1409,7 @@ package pk_ref_pkg;
       o.alarm = alarm_q;
       restart_now = restart_q;
       o.restart = restart_now;
+      if (ec_enable != 0 && !restart_now) ec_filter_levels();
       ev_set = 0;
       cause_set = 0;
       foreach (cnt_inc[i]) cnt_inc[i] = 0;

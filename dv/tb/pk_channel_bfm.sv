@@ -55,6 +55,7 @@ module pk_channel_bfm (
   longint origin_index = 0;
   real front_gain = 1.0;
   real echo_scale = 1.0;
+  real echo_delay = 0.0;  // cycles added to the echo path
   real far_scale = 1.0;  // 0 while the far end is silent
   int train_len = 4096;
   longint train_start;  // far symbols train_start .. train_end - 1 are training
@@ -317,12 +318,24 @@ module pk_channel_bfm (
     value = 0.0;
     slot = int'(tx_head[TxBits-1:0]);
     for (int j = int'(tx_tail - tx_head); j != 0; j--) begin
+      if (tx_cycle_ring[slot[TxBits-1:0]] > at_cycle) break;
       point = PointBits'(at_cycle - tx_cycle_ring[slot[TxBits-1:0]]);
       value = value + tx_level_ring[slot[TxBits-1:0]] * echo_table[point];
       slot = slot + 1;
     end
     for (int r = 0; r < echo_terms; r++) value = value + echo_amp[r] * echo_state[r];
     return value;
+  endfunction
+
+  // A fractional delay blends the echo of the two whole delays around it. The earlier one goes
+  // first, so the echo state is left at the later one.
+  function automatic real delayed_echo(input longint at_cycle);
+    longint whole = longint'($floor(echo_delay));
+    real part = echo_delay - real'(whole);
+    real late;
+    if (part == 0.0) return echo_value(at_cycle - whole);
+    late = echo_value(at_cycle - whole - 1);
+    return part * late + (1.0 - part) * echo_value(at_cycle - whole);
   endfunction
 
   function automatic real high_pass(input real value, input longint at_cycle);
@@ -357,8 +370,7 @@ module pk_channel_bfm (
     real line;
     real code;
     line = far_scale * far_value();
-    if (echo_scale != 0.0) line = line + echo_scale * echo_value(at_cycle);
-    else void'(echo_value(at_cycle));
+    line = line + echo_scale * delayed_echo(at_cycle);
     clean_value = front_gain * high_pass(line, at_cycle);
     noisy_value = clean_value + impulse_value();
     if (noise_sigma > 0.0) noisy_value = noisy_value + noise_sigma * gauss();
@@ -552,6 +564,12 @@ module pk_channel_bfm (
 
   task automatic set_echo(input real scale);
     echo_scale = scale;
+  endtask
+
+  // A longer echo path, in clock cycles, from the next sample on
+  task automatic set_echo_delay(input real cycles);
+    if (cycles < 0.0) $fatal(1, "pk_channel_bfm: negative echo delay");
+    echo_delay = cycles;
   endtask
 
   // The far-end symbols go on while it is silent, so a later training burst starts after them

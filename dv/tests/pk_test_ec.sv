@@ -65,16 +65,24 @@ function automatic real ec_echo_truth(input longint adc_t, input longint tx_t, i
   // sample of phase p and the newest transmit strobe at least two cycles before it
   longint cs = adc_t + 16 * p;
   longint newest = tx_t;
+  longint whole = longint'($floor(u_src.echo_delay));
+  real part = u_src.echo_delay - real'(whole);
   longint offset;
-  real truth = 0.0;
   while (newest > cs - 2) newest -= 32;
   while (newest + 32 <= cs - 2) newest += 32;
-  offset = cs - newest + 32 * j + shift;
+  offset = cs - newest + 32 * j + shift - whole;
+  return ((1.0 - part) * ec_echo_point(offset) + part * ec_echo_point(offset - 1)) *
+      u_src.echo_gain() * u_src.front_gain;
+endfunction
+
+// Echo response of the channel at a cycle offset from the transmit strobe
+function automatic real ec_echo_point(input longint offset);
+  real truth = 0.0;
   if (offset >= 0 && offset < u_src.echo_last) truth = u_src.echo_table[offset];
   else if (offset >= u_src.echo_last)
     for (int r = 0; r < u_src.echo_terms; r++)
       truth += u_src.echo_amp[r] * $exp(-real'(offset - u_src.echo_last) / u_src.echo_tau[r]);
-  return truth * u_src.echo_gain() * u_src.front_gain;
+  return truth;
 endfunction
 
 // Misadjustment of the canceller against the echo path of the channel, in dB. The residual
@@ -139,7 +147,7 @@ endtask
 
 // Link with the echo path on and fixed equalizer banks, the canceller from zero or warm
 task automatic ec_link(input int channel, input real sigma, input int train_len,
-                       input bit warm = 1);
+                       input bit warm = 1, input bit error_source = 0);
   ec_check_build();
   src_init(channel, sigma);
   u_src.set_echo_level(setting("ec_echo_db", EchoDb));
@@ -148,6 +156,7 @@ task automatic ec_link(input int channel, input real sigma, input int train_len,
   configure_link(8);
   if (warm) ec_warm_start();
   else ec_setup_acquire();
+  if (error_source) ec_setup_error_source();
   start_link(train_len);
 endtask
 
@@ -308,11 +317,12 @@ task automatic test_ec_window();
   min_decisions = 400;
 endtask
 
-// Transmit strobe faults while the canceller adapts: off-grid, missing, stopped past the watchdog
+// Transmit strobe faults while the canceller adapts: off-grid, missing, stopped past the watchdog.
+// The long run adapts on the symbol error after the switch.
 task automatic test_ec_tx_faults();
   bit [31:0] d;
   int offsets[5] = '{5, 16, 27, 1, 31};
-  ec_link(4, 0.002, ec_train_len());
+  ec_link(4, 0.002, ec_train_len(), 1, len_scale > 1);
   ec_expect_lock("first lock");
   ec_setup_track();
   wait_decisions(50);
@@ -365,6 +375,7 @@ task automatic test_ec_tx_faults();
                    ec_misadjustment_db()));
   read_monitors();
   ec_read_all();
+  if (len_scale > 1) ec_check_switch();
   min_decisions = 800;
 endtask
 
@@ -431,4 +442,245 @@ task automatic test_ec_reset();
   read_monitors();
   ec_read_all();
   min_decisions = 600;
+endtask
+
+// SYMBOL-ERROR SOURCE
+
+localparam bit [31:0] EcErrStart = 32'h0000_1002;  // STATE 2 (BLIND), AFTER 16
+localparam bit [31:0] EcErrGearStart = 32'h0E02_CA80;
+localparam bit [31:0] TrCfgStart = 32'h0001_170A;
+localparam bit [31:0] TrGearStart = 32'h0001_110A;
+localparam bit [31:0] TrAnchorStart = 32'h0001_0004;
+
+function automatic bit [31:0] ec_err_word(input int state, input int after);
+  return (32'(after & 255) << 8) | 32'(state & 7);
+endfunction
+
+task automatic ec_setup_error_source();
+  wr(R_EC_ERR, 32'(longint'(setting("ec_err", EcErrStart))));
+  wr(R_EC_ERR_GEAR, 32'(longint'(setting("ec_err_gear", EcErrGearStart))));
+endtask
+
+// Trace of the link and the canceller every ec_trace_every decisions
+int ec_trace_every = 0;
+longint ec_traced_at = 0;
+
+always @(negedge clk) begin
+  if (ec_trace_every > 0 && model.n_dec >= ec_traced_at + ec_trace_every && tx_seen_at >= 0 &&
+      model.grid_valid) begin
+    ec_traced_at = model.n_dec;
+    $display("[tb] decision %0d: state %0d, lock %0d, MSE %.3f, canceller misadjustment %.1f dB, %s source, %0d updates",
+             model.n_dec, model.seq_state, model.lock, real'(model.mse) / 65536.0,
+             ec_misadjustment_db(), model.ec_err_src ? "symbol-error" : "residual",
+             model.ec_updates);
+  end
+end
+
+// Every fall of lock while set is a failure
+bit ec_watch_lock = 0;
+int ec_lock_drops = 0;
+
+always @(negedge clk) begin
+  if (ec_watch_lock && model.lock == 0 && !model.restart_q) begin
+    ec_lock_drops++;
+    if (ec_lock_drops == 1) fail("lock dropped while the canceller tracks");
+  end
+end
+
+// Polls STATUS until lock, and returns the decisions it took
+task automatic ec_wait_lock(input int budget, input string step, output longint took);
+  bit ok;
+  bit [7:0] seen;
+  longint from = model.n_dec;
+  wait_lock(budget, ok, seen);
+  took = model.n_dec - from;
+  if (!ok) fail($sformatf("%s: no lock within %0d decisions, states seen %b", step, budget, seen));
+  $display("[tb] decision %0d: %s, lock after %0d decisions, canceller misadjustment %.1f dB",
+           model.n_dec, step, took, ec_misadjustment_db());
+endtask
+
+task automatic ec_check_switch();
+  if (model.ec_switch_dec < 0) fail("the canceller never switched to the symbol error");
+  else if (model.ec_err_count != 64 * int'(model.cfg[R_EC_ERR][15:8]))
+    fail($sformatf("switch after %0d counting decisions", model.ec_err_count));
+  else
+    $display("[tb] switch to the symbol error at decision %0d, %0d symbol-error updates since",
+             model.ec_switch_dec, model.ec_err_updates);
+endtask
+
+task automatic ec_check_misadjustment(input string step);
+  real mis = ec_misadjustment_db();
+  $display("[tb] decision %0d: %s, canceller misadjustment %.1f dB", model.n_dec, step, mis);
+  if (mis > ec_misadjustment_limit())
+    fail($sformatf("%s: canceller misadjustment %.1f dB", step, mis));
+endtask
+
+// Fixed equalizer banks, the canceller from zero and the far end talking from the first symbol
+task automatic ec_err_link(input int train_len);
+  ec_check_build();
+  src_init(int'(setting("ec_channel", 27)), 0.002);
+  u_src.set_echo_level(setting("ec_echo_db", EchoDb));
+  u_tx.start(TxPhase, seed);
+  reset_dut();
+  configure_link(8);
+  ec_setup_acquire();
+  ec_setup_error_source();
+  ec_trace_every = int'(setting("ec_trace", 1000));
+  start_link(train_len);
+endtask
+
+// Waits until the far end has moved from its training to data
+task automatic ec_wait_far_data();
+  longint limit = cyc + 64 * longint'(u_src.train_end) + 100000;
+  while (longint'(u_src.far_queue.size()) < u_src.train_end + 200 && cyc < limit)
+    wait_decisions(16);
+  if (longint'(u_src.far_queue.size()) < u_src.train_end + 200) fail("the far end never sent data");
+endtask
+
+// Restart of the local end while the far end sends PAM-8 data. The far end starts a new
+// training burst at the release, and software keeps the converged echo estimate, moving the
+// residual source to the tracking gear.
+task automatic ec_restart_under_data(input int bound, output longint took);
+  bit [31:0] d;
+  ec_wait_far_data();
+  ec_watch_lock = 0;
+  wait_decisions(int'(setting("ec_restart_after", 200)));
+  configure_link(8);
+  ec_setup_track();
+  rd(R_EC_ERR, d);
+  u_src.set_train_len(int'(setting("ec_restart_train", 16000)));
+  release_restart(CTRL_RUN);
+  ec_wait_lock(bound, "back after the restart under data", took);
+  ec_check_switch();
+endtask
+
+// Hybrid gain and echo delay drift in DATA, 0.1 % and 0.05 cycle a step, with lock watched
+task automatic ec_echo_drift(input int steps, input int every);
+  real gain0 = u_src.echo_gain();
+  ec_watch_lock = 1;
+  for (int s = 1; s <= steps; s++) begin
+    u_src.set_echo(gain0 * (1.0 + 0.001 * real'(s)));
+    u_src.set_echo_delay(0.05 * real'(s));
+    wait_decisions(every);
+    if (s % 10 == 0)
+      $display("[tb] decision %0d: echo gain up %.1f %%, delay %.2f cycles, canceller misadjustment %.1f dB, lock %0d",
+               model.n_dec, 0.1 * real'(s), 0.05 * real'(s), ec_misadjustment_db(), model.lock);
+  end
+  ec_watch_lock = 0;
+endtask
+
+// Switch and lock under double talk on fixed banks, freeze and source writes after the switch,
+// then a small change of the echo path and a restart under data
+task automatic test_ec_err_switch();
+  bit [31:0] d;
+  longint took;
+  int sh = ec_track_shift();
+  ec_err_link(int'(setting("ec_err_train", 16000)));
+  ec_wait_lock(int'(setting("ec_err_lock", 14000)) * len_scale, "first lock", took);
+  ec_check_switch();
+  ec_watch_lock = 1;
+  wait_decisions(300);
+  ec_check_misadjustment("after the first lock");
+  ec_read_all();
+
+  // frozen taps hold, a cleared STATE leaves the source, a cleared enable restarts its gears
+  qwr(R_EC_CFG, ec_cfg_word(1, 1, sh, sh, sh, 2, 2));
+  wait_decisions(40);
+  ec_read_all();
+  qwr(R_EC_ERR, 32'h0);
+  qwr(R_EC_CFG, ec_cfg_word(0, 0, sh, sh, sh, 2, 2));
+  wait_decisions(20);
+  qwr(R_EC_CFG, ec_cfg_word(1, 0, sh, sh, sh, 2, 2));
+  qwr(R_EC_ERR_GEAR, 32'h0001_DCB0);
+  wait_decisions(100);
+  if (!model.ec_err_src) fail("a write of EC_ERR undid the switch");
+  qrd(R_EC_ERR, d);
+  qrd(R_EC_ERR_GEAR, d);
+  qwr(R_EC_ERR, EcErrStart);
+  qwr(R_EC_ERR_GEAR, EcErrGearStart);
+
+  ec_echo_drift(int'(setting("ec_drift_steps", 20)), 100 * len_scale);
+  ec_check_misadjustment("after the echo path change");
+  ec_read_all();
+  ec_restart_under_data(int'(setting("ec_restart_lock", 14000)), took);
+  ec_watch_lock = 1;
+  wait_decisions(200);
+  ec_watch_lock = 0;
+  ec_check_misadjustment("after the restart");
+  qrd(12'(R_CNT + 4 * CNT_SAT_EC), d);
+  read_monitors();
+  ec_read_all();
+  min_decisions = 4000;
+endtask
+
+// Restart under data after a long run in DATA, with the decisions to lock against the bound
+task automatic test_ec_err_restart();
+  longint took;
+  int bound = int'(setting("ec_restart_lock", 14000));
+  ec_err_link(int'(setting("ec_err_train", 16000)));
+  ec_wait_lock(int'(setting("ec_err_lock", 14000)), "first lock", took);
+  ec_check_switch();
+  for (int r = 0; r < 2; r++) begin
+    ec_restart_under_data(bound, took);
+    $display("[tb] restart %0d: lock %0d decisions after the release, bound %0d", r, took, bound);
+    ec_watch_lock = 1;
+    wait_decisions(2000 * len_scale / 2);
+    ec_watch_lock = 0;
+    ec_check_misadjustment($sformatf("after restart %0d", r));
+  end
+  read_monitors();
+  ec_read_all();
+  min_decisions = 8000;
+endtask
+
+// Echo path drift in DATA, tracked with lock held
+task automatic test_ec_err_drift();
+  longint took;
+  ec_err_link(int'(setting("ec_err_train", 16000)));
+  ec_wait_lock(int'(setting("ec_err_lock", 14000)), "first lock", took);
+  ec_check_switch();
+  wait_decisions(1000);
+  ec_echo_drift(int'(setting("ec_drift_steps", 80)), 10 * len_scale);
+  ec_check_misadjustment("after the echo path drift");
+  read_monitors();
+  ec_read_all();
+  min_decisions = 8000;
+endtask
+
+// Cold start of the specification with the far end talking from the first symbol: two-level
+// PRBS for 100,000 symbols, then data. Builds with timing recovery take the far end at an
+// offset and the loop registers of the timing start-up.
+task automatic test_ec_err_cold(input real ppm);
+  bit [31:0] d;
+  longint took;
+  int budget = int'(setting("ec_cold_lock", 150000));
+  ec_check_build();
+  acc_startup = "startup_cold.txt";
+  src_init(int'(setting("ec_channel", 27)), 0.002);
+  if (TR != 0) u_src.set_timing(setting("ec_cold_phase", 0.3), ppm);
+  u_src.set_echo_level(setting("ec_echo_db", EchoDb));
+  u_tx.start(TxPhase, seed);
+  max_cycles = 32 * longint'(budget + 4000) + 200000;
+  reset_dut();
+  acc_configure(link_channel);
+  ec_setup_acquire();
+  ec_setup_error_source();
+  if (TR != 0) begin
+    wr(R_TR_CFG, TrCfgStart);
+    wr(R_TR_GEAR, TrGearStart);
+    wr(R_TR_ANCHOR, TrAnchorStart);
+  end
+  ec_trace_every = int'(setting("ec_trace", 1000)) * 5;
+  u_src.set_train_len(100000);
+  release_restart(acc_ctrl);
+  ec_wait_lock(budget, "cold start", took);
+  ec_check_switch();
+  ec_watch_lock = 1;
+  wait_decisions(500);
+  ec_watch_lock = 0;
+  ec_check_misadjustment("after the cold start");
+  if (TR != 0) tr_check_integrator(ppm, 20.0);
+  read_monitors();
+  ec_read_all();
+  min_decisions = 10000;
 endtask
