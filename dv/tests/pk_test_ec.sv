@@ -515,14 +515,18 @@ task automatic ec_check_misadjustment(input string step);
     fail($sformatf("%s: canceller misadjustment %.1f dB", step, mis));
 endtask
 
-// Fixed equalizer banks, the canceller from zero and the far end talking from the first symbol
+// Fixed equalizer banks, the canceller from zero and the far end talking from the first symbol.
+// In builds with timing recovery ec_tr_cfg programs the loop, for the far end at ec_tr_phase and
+// ec_tr_ppm, so the cursor fraction and the slips move h_k.
 task automatic ec_err_link(input int train_len);
   ec_check_build();
   src_init(int'(setting("ec_channel", 27)), 0.002);
+  if (TR != 0) u_src.set_timing(setting("ec_tr_phase", 0.0), setting("ec_tr_ppm", 0.0));
   u_src.set_echo_level(setting("ec_echo_db", EchoDb));
   u_tx.start(TxPhase, seed);
   reset_dut();
   configure_link(8);
+  if (TR != 0) wr(R_TR_CFG, 32'(longint'(setting("ec_tr_cfg", 0))));
   ec_setup_acquire();
   ec_setup_error_source();
   ec_trace_every = int'(setting("ec_trace", 1000));
