@@ -279,11 +279,9 @@ per-landing run.
    * - ec_err_switch
      - fixed equalizer banks, the canceller from zero and the far end talking
        from the first symbol, the switch to the symbol error after 1,024
-       decisions of BLIND and on, lock, freeze, an EC_ERR write of zero after
-       the switch, a cleared enable and other symbol-error gears, a drift of
-       the hybrid gain by 2 % and of the echo delay by 1 cycle over 2,000
-       decisions with lock watched, then a restart of the local end while the far end sends PAM-8
-       data, back to lock
+       decisions of BLIND and on, lock, then freeze, an EC_ERR write of zero
+       after the switch, a cleared enable and other symbol-error gears with
+       lock watched
    * - ec_err_cold, ec_err_cold_fast, ec_err_cold_slow (long)
      - the cold start of the specification with the far end talking from the
        first symbol (100,000 symbols of two-level PRBS, then data), every
@@ -291,11 +289,15 @@ per-landing run.
        within 150,000 symbols, on 1_0_1 and on 1_1_1 at +200 and -200 ppm
        with the timing start-up of the specification
    * - ec_err_restart (long)
-     - two restarts of the local end while the far end sends PAM-8 data, each
-       back to lock within the bound and tracked with lock watched
+     - after the switch and lock of ec_err_switch, two restarts of the local
+       end while the far end sends PAM-8 data, each back to lock within the
+       bound and tracked with lock watched (the far end starts a new training
+       burst at the release, and software moves the residual source to the
+       tracking gear and keeps the echo estimate)
    * - ec_err_drift (long)
-     - the hybrid gain up by 8 % and the echo delay by 4 cycles over 16,000
-       decisions of DATA, with lock watched
+     - after the switch and lock of ec_err_switch, the hybrid gain up by 8 %
+       and the echo delay by 4 cycles (0.1 % and 0.05 cycle a step) over
+       16,000 decisions of DATA, with lock watched
    * - tr_acquire_phase, tr_acquire_fast, tr_acquire_slow
      - acquisition to lock from a sampling phase offset and from +200 and
        -200 ppm, with the integrator checked against the offset

@@ -573,8 +573,7 @@ task automatic ec_echo_drift(input int steps, input int every);
   ec_watch_lock = 0;
 endtask
 
-// Switch and lock under double talk on fixed banks, freeze and source writes after the switch,
-// then a small change of the echo path and a restart under data
+// Switch and lock under double talk on fixed banks, then freeze and source writes after the switch
 task automatic test_ec_err_switch();
   bit [31:0] d;
   longint took;
@@ -602,15 +601,9 @@ task automatic test_ec_err_switch();
   qrd(R_EC_ERR_GEAR, d);
   qwr(R_EC_ERR, EcErrStart);
   qwr(R_EC_ERR_GEAR, EcErrGearStart);
-
-  ec_echo_drift(int'(setting("ec_drift_steps", 20)), 100 * len_scale);
-  ec_check_misadjustment("after the echo path change");
-  ec_read_all();
-  ec_restart_under_data(int'(setting("ec_restart_lock", 14000)), took);
-  ec_watch_lock = 1;
-  wait_decisions(200);
+  wait_decisions(100);
   ec_watch_lock = 0;
-  ec_check_misadjustment("after the restart");
+  ec_check_misadjustment("after the gear changes");
   qrd(12'(R_CNT + 4 * CNT_SAT_EC), d);
   read_monitors();
   ec_read_all();
@@ -637,7 +630,7 @@ task automatic test_ec_err_restart();
   min_decisions = 8000;
 endtask
 
-// Echo path drift in DATA, tracked with lock held
+// Echo path drift in DATA, tracked with lock held, 2,000 decisions a step in the long run
 task automatic test_ec_err_drift();
   longint took;
   ec_err_link(int'(setting("ec_err_train", 16000)));
