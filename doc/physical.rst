@@ -3,53 +3,118 @@ Pukekohe-DFE physical design notes
 
 We synthesize and lay out the equalizer with the stock OpenROAD-flow-scripts
 flow on the ASAP7 7.5-track RVT library. Yosys reads the RTL through the slang
-front end, flattens the block and maps it at the slow corner. The flow times
-it at the slow (WC) and the fast (BC) corner with an ideal clock until clock
-tree synthesis.
+front end, flattens the design and maps it at the slow corner. The flow times
+it at the slow (WC) and the fast (BC) corner.
+
+The whole block is about 272,000 cells, far more than the flow routes in a
+working day on our machines, so the routed layout is made piece by piece from
+one configuration and one SDC. A piece is a unit, or the submodule of a unit
+past 40,000 cells. The whole block is synthesized and timed before placement.
 
 Running
 -------
 
 syn/config.mk and syn/constraint.sdc are the whole flow configuration, and
 syn/synth.mk gives the targets. The flow needs FLOW_HOME to point at
-OpenROAD-flow-scripts.
+OpenROAD-flow-scripts. SYN_TOP selects the piece and SYN_BUILD the build
+(EC_TR_BIQUAD, 1_1_1 by default).
 
 .. code-block:: sh
 
-   make synth                          # whole block, build 1_1_1
-   make synth SYN_BUILD=0_0_1          # another build, as EC_TR_BIQUAD
-   make synth SYN_TOP=pk_adapt         # one unit as the top
-   make synth_sta SYN_TOP=pk_adapt     # synthesis and OpenSTA only
-   make pnr                            # the full flow to a routed block
+   make pnr SYN_TOP=pk_dfe SYN_CORES=3     # one piece to a routed layout
+   make pnr_units SYN_CORES=3              # every piece in turn
+   make pnr_units PNR_PIECES="pk_lc pk_seq"
+   make pnr_report SYN_TOP=pk_dfe          # verdict of a finished run again
+   make synth_sta SYN_TOP=pk_dfe_top       # whole block, synthesis and OpenSTA
+   make synth SYN_TOP=pk_dfe_top           # whole block, synthesis and placement
+   make gate_x                             # netlist from X in Icarus
+   make gate_test                          # one top-level test on the netlist
 
-make synth runs the flow's synthesis and placement steps and reads timing
-after placement. The synthesized netlist carries the synchronized reset as one
-unbuffered net to every flop, so its recovery paths say nothing before
-placement buffers that net. The floorplan step would otherwise spend hours
-resizing gates against it, so make synth runs that step with a setup margin
-that switches its timing repair off. make pnr runs the flow with its own
-defaults.
+make pnr runs the flow with its own defaults from synthesis to the final
+database. syn/corners.tcl then reads the final database with the extracted
+parasitics and reports the worst setup and hold path of each corner and every
+signal net with more than one pin and no wire. syn/report.py fails the run on
+any of the following:
+
+* a missing report, log or figure, or a line it cannot parse
+* negative setup or hold slack at WC or BC
+* a router DRC violation
+* an unrouted net
+* a port other than clk without both a minimum and a maximum delay in the
+  final SDC, or rst_n without its false path
+
+It prints cells and flops after synthesis, the cell area, the four slacks with
+their paths, the DRC count, the flow time (the sum of the step times the flow
+logs) and the commit of the tree, and writes the same figures as one line to
+pnr.row in the run folder.
+
+make pnr_units lays out the pieces one after another and lists the failures
+at the end. The default list is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - pieces
+   * - pk_dfe, pk_ffe, pk_lc, pk_seq, pk_seq_strobe, pk_tr, pk_regs
+     - the unit itself
+   * - pk_mon
+     - pk_mon_bank, pk_mon_prop, pk_mon_recip, pk_mon_project, pk_mon_region
+   * - pk_ec
+     - pk_ec_store
+   * - pk_adapt
+     - pk_adapt_sens, pk_adapt_lane
+
+The logic that pk_mon, pk_ec and pk_adapt keep outside their submodules is not
+covered by any piece. It is part of the whole-block synthesis only. The reset
+synchronizer and the glue of pk_dfe_top are small and are likewise left to the
+whole block.
+
+A detailed route of about 30,000 cells peaks at 8.4 GB and took 50 minutes on
+three threads of a loaded machine. At most two layouts should run at once on a
+24 GB machine that also builds top-level testbenches. The flow resumes a killed
+run from the last step it finished, so make pnr can simply be started again.
 
 make synth_sta stops after synthesis and times the netlist with OpenSTA
-(syn/sta.tcl) at the slow corner, with an ideal clock and no wires. Only data
-pins are timed, and paths that start at the reset synchronizer are left out,
-because that net is not buffered yet. It is the quick read of a unit, and it
-takes minutes where placement takes an hour for the whole block. Its figures
-are optimistic by the wire delay, which took up to about 500 ps from the
-worst path of the units we placed (see below).
+(syn/sta.tcl) at both corners with an ideal clock and no wires. Only data pins
+are timed, and paths that start at the reset synchronizer are left out,
+because that net is not buffered yet. Hold before the flow's repair is given
+for information only, so the verdict is on setup. It is the quick read of the
+whole block, because placement of 272,000 cells takes hours and more memory
+than a shared machine has.
 
-syn/report.py reads the flow's statistics and metrics files. It prints cells
-and flops after synthesis and the worst setup and hold slack of the two
-corners, and fails when a file or a figure is missing or not numeric, when a
-slack is negative, or (for pnr) when the router reports a DRC violation. For
-make synth_sta it reads the OpenSTA log instead and prints the worst setup
-slack of each path class (flop to flop, port to flop, flop to port and port to
-port).
+make synth runs synthesis and placement and reads timing after placement. The
+synthesized netlist carries the synchronized reset as one unbuffered net to
+every flop, and the floorplan step would spend hours resizing gates against
+it, so make synth runs that step with a setup margin that switches its timing
+repair off.
+
+Gate level
+~~~~~~~~~~
+
+Both gate-level targets synthesize the whole block in build 1_1_1 (GATE_BUILD)
+when the netlist is missing or older than the RTL, and never keep it.
+
+* make gate_x runs dv/gate/pk_gate_x_tb.v in Icarus on the netlist with the
+  platform's RVT cell models. Every flop starts unknown. The strobes, the bus
+  selects and test_mode are low and every other input is X. The bench holds
+  rst_n low for eight cycles, releases it and runs 400 idle cycles, then reads
+  BUILD. It fails if lock, alarm, dec_strobe, pready or pslverr is unknown at
+  any edge from the third reset cycle on, or if the read does not complete
+  with known data, pslverr low and the version and build fields of 1_1_1.
+* make gate_test runs one top-level test (GATE_TEST, apb_regs by default) in
+  Verilator on the netlist. Verilator does not take the cell models, so
+  syn/gate_flat.tcl has Yosys rebuild the netlist from the Liberty functions
+  and flatten it. dv/gate/pk_dfe_top_gate_wrap.v gives it the name and
+  parameters of the RTL top and stops a run whose build differs from the
+  netlist. The checkers bind to RTL modules and are left out.
 
 Constraints
 -----------
 
-syn/constraint.sdc holds the constraints, in ps and fF.
+syn/constraint.sdc holds the constraints, in ps and fF. Every piece and the
+whole block are timed with the same file, so a port of a piece is budgeted as
+if a flop of the neighbouring logic sat on the other side.
 
 .. list-table::
    :header-rows: 1
@@ -79,8 +144,15 @@ syn/constraint.sdc holds the constraints, in ps and fF.
      - 4 fF
      - a short wire and a few gate inputs
    * - rst_n
-     - false path
+     - false path, where the port exists
      - asserted at once and released through the two-flop synchronizer
+
+A port-to-flop path therefore has 70 % of the cycle and a feedthrough 40 %.
+rst_n carries the same input delays as the other inputs, so the check of
+syn/report.py finds them, but no path from it is timed. In a piece the port
+stands for the synchronized reset, whose recovery check belongs to the whole
+block after the reset tree is built. pk_mon_region and pk_mon_project have no
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -98,12 +170,95 @@ syn/constraint.sdc holds the constraints, in ps and fF.
 Results
 -------
 
+Routed pieces
+~~~~~~~~~~~~~
+
+Each row is one run of ``make pnr SYN_TOP=<piece>`` in build 1_1_1 on three
+threads, checked by syn/report.py (``make pnr_report``). Slack is in ps from
+the final database with extracted parasitics and propagated clocks. Area is
+the cell area in um2. Flow time is the sum of the step times, so it leaves
+out a step that was killed and run again. The commit is the tree the piece was
+laid out from. 51dfa12, e1eb962 and dae2601 carry the RTL of main at 51dfa12,
+51dfa12 and 43fd122.
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece
+     - cells
+     - flops
+     - area
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - flow time
+     - commit
+   * - pk_seq_strobe
+     - 195
+     - 48
+     - 41
+     - 924.1
+     - 19.4
+     - 1075.0
+     - 21.5
+     - 0
+     - 4 min
+     - 51dfa12
+   * - pk_mon_recip
+     - 564
+     - 75
+     - 86
+     - 1737.4
+     - 14.9
+     - 1941.5
+     - 11.4
+     - 0
+     - 12 min
+     - dae2601
+
+Every routed piece has every net routed and both delays on every port.
+
+Pieces that did not finish
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - piece
+     - cells
+     - state
+   * - pk_dfe
+     - 30,024
+     - from 51dfa12. Setup slack 155.5 ps and hold 27.8 ps after global route.
+       The first detailed route was killed when the machine ran out of memory
+       after 50 minutes, and the second was still running.
+   * - pk_ffe
+     - 32,541
+     - from e1eb962. Setup slack 600.0 ps and hold 29.9 ps after global route.
+       Stopped before the detailed route to leave memory to pk_dfe.
+   * - pk_mon_region
+     - 4,016
+     - from dae2601. Stops in clock tree synthesis (RSZ-0060). After the clock
+       tree 187 flops fail hold by up to 127.6 ps, all of them first-stage
+       registers loaded from input ports through little or no logic (mon_rmax_s1, mon_a1_mag_s1
+       and the like). The 20 ps minimum input delay sees none of the clock
+       insertion delay that these flops get. The hold repair stops at its
+       buffer limit of 889 buffers, 15 ps short.
+   * - pk_mon_prop, pk_mon_project, pk_lc, pk_seq, pk_mon_bank, pk_regs, pk_tr
+     - 
+     - queued in one ``make pnr_units`` from dae2601, still running
+   * - pk_ec_store, pk_adapt_sens, pk_adapt_lane
+     - 
+     - not started, for lack of time
+
 Whole block
 ~~~~~~~~~~~
 
-The whole block in build 1_1_1 went through the synthesis step of ``make
-synth`` from the RTL of commit d823b53. We timed its netlist with syn/sta.tcl,
-the script of make synth_sta.
+The whole block in build 1_1_1 went through ``make synth_sta SYN_TOP=pk_dfe_top``
+from the RTL of main at 51dfa12. Slack is without wires and with an ideal
+clock, and hold is before the flow's repair.
 
 .. list-table::
    :header-rows: 1
@@ -111,223 +266,43 @@ the script of make synth_sta.
    * - figure
      - value
    * - cells after synthesis
-     - 272,542
+     - 272,200
    * - flops
-     - 26,895
-   * - worst setup slack, WC, no wires
-     - 360 ps, port to port (paddr to prdata, the APB read mux)
-   * - worst flop-to-flop slack
-     - 1001 ps (pole projection in the monitor, mon_a2_s2 to mon_qpart_lo_s3)
-   * - worst port-to-flop slack
-     - 976 ps (paddr to the echo store read register)
-   * - worst flop-to-port slack
-     - 1477 ps (rmax register to prdata)
+     - 27,227
+   * - cell area
+     - 35,402 um2
+   * - setup slack, WC
+     - 361.0 ps, paddr[4] to prdata[14] (the APB read feedthrough)
+   * - setup slack, BC
+     - 789.4 ps, same path
+   * - hold slack, WC
+     - 30.3 ps, tx_strobe to the transmit strobe grid
+   * - hold slack, BC
+     - 23.7 ps, same path
+   * - worst flop-to-flop setup slack, WC
+     - 1004.9 ps (adaptation lane 0 to the write data of lane 1)
+   * - worst port-to-flop setup slack, WC
+     - 1051.3 ps (paddr to the echo store read register)
+   * - worst flop-to-port setup slack, WC
+     - 1444.2 ps (rmax register to prdata)
 
-No path fails before placement. An earlier build of the block synthesized to
-251,297 cells and 25,190 flops, which is about twice the 80,000 to 120,000
-cells and 12,000 flops of the plan. The largest units are the monitor with
-its four banks, the adaptation engine and the echo canceller.
+No path fails before placement. The APB read feedthrough is gone from main
+since 43fd122, where PRDATA and PSLVERR come from flops. The whole block was
+not placed (``make synth``), because placement of 272,000 cells needs hours
+and more memory than the machine had free beside the layouts and the
+testbench builds. A synthesis of main at 43fd122 was started and stopped for
+the same reason.
 
-The same run of ``make synth`` then placed the block. After detailed
-placement, at the worst of the WC and BC corners:
+Gate level
+~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+``make gate_x`` passed on the netlist of main at 51dfa12 in build 1_1_1. Every
+control output was known from the third reset cycle to the end of the run, and
+the BUILD read returned version 1 with the EC, TR and biquad bits set, with
+pslverr low. dec_symbol, dec_soft and dec_error were 0 at the end of the run.
+The bench has since gained the test_mode pin of main at 43fd122 and has not
+been run on that netlist.
 
-   * - figure
-     - value
-   * - instances after placement
-     - 284,669
-   * - worst setup slack
-     - 0.86 ps, paddr to prdata (the zero-wait-state APB read)
-   * - worst flop-to-flop setup slack
-     - 415 ps (regs_ctrl_q to the Farrow final product register)
-   * - worst hold slack
-     - 31.1 ps (mon_lane_hist in the monitor)
-   * - total negative slack
-     - 0
-
-The APB read runs from paddr through the read multiplexer to prdata in one
-cycle and has only the 1,200 ps that the 900 ps input and output delays
-leave, so it is the path to watch after routing.
-
-Units before placement
-~~~~~~~~~~~~~~~~~~~~~~
-
-Every large unit went through ``make synth_sta SYN_TOP=<unit>`` in build
-1_1_1, from the RTL of commit b2b8dac. Slack is the worst setup slack at WC
-without wires. A unit port is budgeted as in the constraints above, so a
-port-to-flop path has 70 % of the cycle and a feedthrough 40 %.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - flops
-     - worst slack
-     - worst path
-     - flop to flop
-   * - pk_mon
-     - 82,203
-     - 9,263
-     - 593 ps
-     - dp_restart to mon_a_reload (feedthrough)
-     - 1364 ps
-   * - pk_adapt
-     - 43,126
-     - 3,298
-     - 871 ps
-     - dp_restart to adapt_wr_en (feedthrough)
-     - 1200 ps
-   * - pk_ec
-     - 39,575
-     - 4,083
-     - 1070 ps
-     - in_sample to ec_resid
-     - 1700 ps
-   * - pk_ffe
-     - 32,541
-     - 1,874
-     - 1006 ps
-     - dp_restart to ffe_sat_evt (feedthrough)
-     - 1803 ps
-   * - pk_dfe
-     - 29,196
-     - 1,986
-     - 652 ps
-     - dp_restart to the biquad product register
-     - 1416 ps
-   * - pk_tr
-     - 21,552
-     - 1,810
-     - 464 ps
-     - dp_restart to the Farrow final product
-     - 1251 ps
-   * - pk_regs
-     - 16,958
-     - 2,298
-     - 593 ps
-     - pwdata to regs_rmax (feedthrough)
-     - 2398 ps
-   * - pk_lc
-     - 4,419
-     - 299
-     - 949 ps
-     - ec_resid to the AGC product
-     - 1752 ps
-   * - pk_seq
-     - 4,327
-     - 255
-     - 98 ps
-     - regs_restart to seq_restart_pulse_next (feedthrough)
-     - 1569 ps
-   * - pk_seq_strobe
-     - 195
-     - 48
-     - 1025 ps
-     - dp_restart to seq_tx_wdog_next (feedthrough)
-     - 2637 ps
-
-The thinnest unit path is the restart feedthrough of pk_seq. It runs from
-regs_restart through the state select and the budget comparison to
-seq_restart_pulse_next, and it meets the 40 % feedthrough budget with about
-100 ps to spare. In the block regs_restart is a flop of pk_regs, and the path
-does not show among the worst hundred.
-
-The units that changed since were run again from the RTL of commit 8b3c97e
-(the biquad input shift, the S24F23 echo store and the sequencer changes),
-with the same flow and syn/sta.tcl.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - flops
-     - worst slack
-     - worst path
-     - flop to flop
-   * - pk_ec
-     - 54,642
-     - 5,691
-     - 1160 ps
-     - tx_valid to the echo store read register
-     - 1747 ps
-   * - pk_adapt
-     - 44,959
-     - 3,441
-     - 803 ps
-     - dp_restart to adapt_wr_en (feedthrough)
-     - 1149 ps
-   * - pk_dfe
-     - 30,024
-     - 2,098
-     - 579 ps
-     - dp_restart to the biquad product register
-     - 1354 ps
-   * - pk_seq
-     - 4,519
-     - 267
-     - 196 ps
-     - regs_restart to seq_restart_pulse_next (feedthrough)
-     - 1625 ps
-
-The new logic of the biquad input shift is not near the limit. The worst path
-into the tail output register (shifted product sum) has 1407 ps and the worst
-into the gradient factor store (shift, rounding and overflow check) 1432 ps.
-
-Placed units
-~~~~~~~~~~~~
-
-Four units went through ``make synth SYN_TOP=<unit>`` (synthesis and
-placement) in build 1_1_1, from the RTL of commit b2b8dac. Slack is the worst
-of the WC and BC corners after detailed placement, with wires estimated from
-the placement.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - setup slack
-     - hold slack
-     - setup slack before placement
-     - worst path after placement
-   * - pk_tr
-     - 211 ps
-     - 33 ps
-     - 464 ps
-     - lc_valid to the Farrow final product
-   * - pk_dfe
-     - 270 ps
-     - 38 ps
-     - 652 ps
-     - dp_restart to the first-order tail product register
-   * - pk_seq
-     - 92 ps
-     - 28 ps
-     - 98 ps
-     - regs_restart to seq_restart_pulse_next
-   * - pk_mon
-     - 102 ps
-     - 27 ps
-     - 593 ps
-     - dp_restart to mon_capture_bank (feedthrough)
-
-The worst path of pk_mon is the capture select. dp_restart enters a select
-that drives all 1,320 bits of the capture bank, and placement buffers it in a
-chain of six buffers (about 780 ps). In the block dp_restart comes from flops
-instead of a port with 900 ps of input delay, so the path has more room there.
-Flop to flop, pk_mon has 1026 ps after placement.
-
-Not measured
-~~~~~~~~~~~~
-
-* Placement of pk_adapt, pk_ec, pk_ffe, pk_regs and pk_lc, so their slack
-  after wires is not known. Every one of them has at least 590 ps before wires.
-  Placement took 250 to 490 ps from the worst path of pk_tr, pk_dfe and pk_mon.
-* Builds other than 1_1_1, and the bypass registers and the reset
-  synchronizer on their own.
-* Clock tree, routing and ``make pnr``, so there is no routed slack, no hold
-  figure with a real clock tree and no DRC count.
-* Recovery and removal of the reset, which need the buffered reset tree.
+``make gate_test`` was not run to the end. Its Yosys step and its Verilator
+build of the testbench with 272,000 cells need more memory than the machine
+had free while the layouts ran, and they were stopped.
