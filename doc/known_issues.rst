@@ -79,17 +79,25 @@ Missed or unmeasured targets
   Acquisition from a phase offset (tr_acquire_phase, build 0_1_1), from
   +200 ppm (tr_acquire_fast) and slips at full ppm with the tail sections on
   (tr_slip) pass, the last two in both timing builds.
-* Coverage (90 % of lines and branches) and the place and route run
-  (``make pnr``) have not been run.
-* Timing after routing. ``make synth`` placed build 1_1_1 from the RTL before
-  the sign-error canceller update and the biquad input shift with a setup
-  slack of +0.86 ps and a hold slack of +31.1 ps at the worst of the two
-  corners. The worst path is the zero-wait-state APB read (paddr through the
-  read multiplexer to prdata), which has only the 1,200 ps that the 900 ps
-  input and output delays leave. Flop to flop the slack is +415 ps. Clock
-  tree synthesis and routing (``make pnr``) have not been run, and the units
-  changed since were timed on their own before placement only (see the
-  physical design notes).
+* Coverage (90 % of lines and branches) has not been run.
+* The routed layout is incomplete. Of the pieces of ``make pnr_units``, only
+  those in the table of the physical design notes were routed, with every net
+  routed, no DRC violation and positive slack at both corners. pk_mon_region
+  stops in clock tree synthesis, because its input registers fail hold by up
+  to 127.6 ps once the clock tree is built and the flow's hold repair reaches
+  its buffer limit. The 20 ps minimum input delay of the constraints does not
+  include the clock insertion delay that the launching flop next to the piece
+  would see. pk_dfe and pk_ffe were positive at both corners after global
+  route but were not taken through the detailed route, and the other pieces
+  were not run. The logic that pk_mon, pk_ec and pk_adapt keep outside their
+  submodules is in no piece.
+* The whole block (build 1_1_1, main at 51dfa12) was synthesized and timed
+  without wires only (``make synth_sta``), with no failing path. It has not
+  been placed, routed or timed with a clock tree, so its reset recovery and
+  removal are not checked.
+* ``make gate_test`` has not been run to the end, for lack of memory beside the
+  layouts. ``make gate_x`` passed on the netlist of main at 51dfa12, before
+  the test-mode pin and the registered APB read.
 
 Design limits
 -------------
@@ -160,6 +168,6 @@ Design notes for review
   echo store is cleared by reset, which a RAM would need a clearing sweep for.
 * The SystemVerilog checkers see the shared constants at compilation-unit scope
   through ``pk_unit.vh``. The RTL includes them inside each module.
-* The block is over twice the size the plan expected (272,542 cells and 26,895
+* The block is over twice the size the plan expected (272,200 cells and 27,227
   flops after synthesis of build 1_1_1). The adaptation engine, the echo
   canceller and the four banks of the monitor are the largest parts.
