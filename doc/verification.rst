@@ -233,6 +233,9 @@ per-landing run.
    * - strobe_offgrid, strobe_missing, strobe_stop_data, strobe_stop_agc, strobe_budget
      - off-grid and missing strobes, stopped strobes in AGC and in DATA,
        watchdogs, counters, alarm, lock drop and budget expiry
+   * - strobe_budget_states
+     - a SYNC budget too short for the PRBS checks, which ends in FAIL, then a
+       DATA budget without lock under auto restart, which starts again in AGC
    * - bank_restart
      - commits, captures and cursor writes while restart is held
    * - bank_rollback_cmd, bank_rollback_mse, bank_relock
@@ -590,8 +593,8 @@ assertions only, so the harnesses state each property as one expression. The
 same properties run in every simulation as concurrent SVA in the bound
 checkers. A proof that ends in anything but PASS fails the target, and each
 .sby file stops its engine after 270 s. The proofs run side by side, and the
-times below are from one ``make formal`` run that took 147 s in all, with the
-machine shared with other builds.
+times below are from one ``make formal`` run that took 85 s in all and 107 s of
+CPU time, on the 8-core machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -608,14 +611,14 @@ machine shared with other builds.
        pk_mon_chk)
      - smtbmc (bitwuzla), k-induction, k = 16, unbounded
      - poles S6F4, rmax U4F4
-     - 147 s
+     - 85 s
    * - mon_atomic
      - bank A changes only in the cycle after a boundary or a restart, and a
        boundary is the last cycle of a window, 7 cycles after its pre strobe
        with no later one (a_bank_a_at_boundary, a_bank_a_at_edge)
      - smtbmc (yices), k-induction, k = 4, unbounded
      - full widths
-     - 53 s
+     - 29 s
    * - seq_live
      - from reset, a restart or a timeout, the sequencer locks or raises a
        timeout within 32 (B_AGC + B_BLIND + B_SYNC + B_TRAIN + B_DATA) cycles, where B are the BUDGET registers (a_lock_or_alarm in
@@ -623,7 +626,7 @@ machine shared with other builds.
      - smtbmc (yices), k-induction, k = 4, unbounded, and a cover run that
        reaches both lock and a timeout
      - full widths, every non-zero budget
-     - 53 s, cover 37 s
+     - 29 s, cover 22 s
 
 The region property is the test of the specification on the loop values:
 |p1|, |p2| <= rmax, |a2| < rmax^2 and |a1| rmax < rmax^2 + a2, all in integers
@@ -678,6 +681,110 @@ What the proofs leave out:
   decisions, and by the strobe watchdogs in pk_seq_strobe. The alarm itself is
   the timeout event. pk_regs turns it into a sticky cause, which strobe_budget
   and test_regs check.
+
+Coverage
+--------
+
+Every simulation build of the RTL is compiled with Verilator's line and user
+coverage (``--coverage-line --coverage-user``): the five top-level builds and
+every unit testbench. Each CI run writes its own database next to its log.
+``make coverage`` merges them with ``verilator_coverage``, writes the annotated
+RTL to ``build/coverage/annotated`` and the report to
+``build/coverage/report.txt``, which ``dv/coverage/pk_coverage.py`` reads from
+the lcov file that ``verilator_coverage --write-info`` makes. ``COVERAGE=0``
+builds without coverage, as the mutant copies do.
+
+Only files under ``rtl/`` count. ``dv/coverage/pk_coverage.vlt`` turns line
+and branch points off in the testbench, the model and the checkers, which keep
+their cover properties. We count as Verilator attaches points:
+
+* A line is a source line with a line or branch point: a statement of an
+  always block, a case item or a conditional operator. A continuous assignment
+  without a conditional operator carries none.
+* A branch is one arm of an if, with or without its else, or of a conditional
+  operator.
+
+The target fails when a run's database is missing or unreadable, when a test
+target lists no coverage data, when the lines or the branches of the RTL as a
+whole are below 90 %, when an exclusion no longer finds its line, and when a
+cover point is missed without a reason. A unit below 90 % is flagged in the
+report. Every exclusion is a row of ``dv/coverage/exclusions.txt`` with its
+reason, and a line is placed by its text, so it follows edits above it.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties in
+``dv/chk/pk_cover.sv``. Each is bound to the unit that sees its event, so unit
+and top-level runs both count. The count is the number of cycles in which the
+point held, summed over instances, builds and runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cover points
+     - condition
+   * - sequencer transitions
+     - c_idle_agc, c_agc_blind, c_blind_sync, c_sync_train, c_train_data
+     - the walk through the states
+   * -
+     - c_agc_fail to c_data_fail
+     - a budget runs out in AGC, BLIND, SYNC, TRAIN or DATA
+   * -
+     - c_agc_auto to c_data_auto
+     - the same with CTRL.AUTO_RESTART, back to IDLE
+   * -
+     - c_agc_restart to c_fail_restart
+     - restart from AGC, BLIND, SYNC, TRAIN, DATA or FAIL
+   * - alarm causes
+     - c_alarm_adc_strobe, c_alarm_tx_strobe, c_alarm_adc_wdog,
+       c_alarm_tx_wdog, c_alarm_seq_timeout, c_alarm_rollback,
+       c_alarm_rollback_limit, c_alarm_relock
+     - the event that sets each bit of ALARM_CAUSE
+   * - saturation classes
+     - c_sat_ec, c_sat_lc, c_sat_tr, c_sat_ffe, c_sat_dfe, c_sat_tail,
+       c_sat_adapt
+     - a saturation counted in CNT_SAT_EC, CNT_SAT_LC and so on
+   * - bank events at one boundary
+     - c_rmax_rollback, c_rmax_capture, c_rmax_proposal, c_rmax_snapshot,
+       c_rollback_commit, c_rollback_capture, c_rollback_proposal,
+       c_rollback_snapshot, c_commit_proposal, c_commit_snapshot,
+       c_capture_proposal, c_capture_snapshot, c_proposal_snapshot
+     - both events of a pair of the event table at one boundary. For a
+       rollback and a commit the commit is due and waits, for a rollback and
+       a snapshot C is discarded. A commit never meets an rmax change or a
+       capture, because each gets PSLVERR while the other is pending.
+   * -
+     - c_rollback_merge
+     - a rollback requested while another is armed
+   * - pole on rmax
+     - c_pole_rides_rmax
+     - in project mode, a projected proposal lands with p1 or p2 on rmax,
+       where it already was
+   * - biquad roots
+     - c_roots_merge, c_roots_split
+     - a taken proposal moves a1 and a2 from real to complex roots, and back
+   * - impulse at hand-over
+     - c_freeze_handover
+     - TRAIN passes to DATA while FREEZE holds the updates
+   * - slips at full ppm
+     - c_slip_full_positive, c_slip_full_negative
+     - a slip while the loop integrator (TR_STATUS) is beyond +180 or -180 ppm,
+       which sets the sign of the slip
+   * - APB during a rollback
+     - c_write_in_rollback, c_commit_in_rollback
+     - an APB write, and a CMD.COMMIT, while a rollback is pending
+   * - first cycle after each reset
+     - c_access_after_rst_n, c_adc_after_rst_n
+     - an APB access phase and an ADC strobe in the first cycle after rst_n
+   * -
+     - c_access_after_restart, c_adc_after_restart, c_tx_after_restart,
+       c_window_after_restart
+     - an APB transfer, an ADC strobe, a transmit strobe and an echo window
+       access in the first cycle after CTRL.RESTART clears. The transfer can
+       only be in its setup phase there, because the write that clears
+       RESTART has its access phase in the last restart cycle.
 
 Mutants
 -------
@@ -745,5 +852,4 @@ cycle counts far more than one that checks every transaction.
 Not run yet
 -----------
 
-* Coverage.
 * Most of the long runs of ``make test_top_long`` (see the known issues).
