@@ -1937,8 +1937,10 @@ drives every asynchronous reset of the block, so scan controls them directly.
 Assertion and deassertion then both take effect at once, and the first rising
 edge after rst_n rises is the first edge out of reset. rst_n must not rise
 within the recovery time of that edge (the tester sets the timing). test_mode
-is low in function and must change only while rst_n is low. With test_mode low
-the block behaves exactly as described in "rst_n".
+is low in function and must change only while rst_n is low. With the bypass
+the last reset cycle is the cycle that ends at the last rising edge while rst_n
+is low, so a setup phase in the cycle in which rst_n rises is decoded. With
+test_mode low the block behaves exactly as described in "rst_n".
 
 Soft restart
 ~~~~~~~~~~~~
