@@ -141,8 +141,8 @@ Verification gaps
   without a conditional operator carries no point, so its logic is measured
   only through the lines and branches it feeds.
 * The branches that the CI runs leave open are saturation guards of counters
-  that no test runs to their end (the verify count of SYNC, the rollback count,
-  the count of saturated tail symbols), the slot table case of the adaptation
+  that no test runs to their end (for example the verify count of SYNC, the
+  rollback count and the count of saturated tail symbols), the slot table case of the adaptation
   engine that no lane reaches, an echo window read outside the store, and an
   rmax change whose projected copy of A, C or G fails its retest and gets
   zero poles. We believe the last cannot happen since the projected a1 is
