@@ -34,8 +34,10 @@ Testbench
    * - timing recovery model
      - dv/model/pk_ref_tr.svh
      - NCO with slips and the slip spacing rule, both interpolator forms under
-       the one-sided rule, Mueller-Muller detector and PI loop with the
-       decision delay of the step, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
+       the one-sided rule, the Mueller-Muller detectors on the loop value and
+       on the cursor interpolant (anchor), PI loop with the acquisition and
+       tracking gears and the decision delay of the step, the c_K and b1
+       holds while the anchor is off, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
        cursor basepoint of every symbol for the latency checker
    * - top testbench
      - dv/tb/pk_tb_top.sv, dv/tb/pk_tb_lib.svh
@@ -91,28 +93,47 @@ training lengths, echo level, loop shifts, equalizer adaptation, noise) from
 ``dv/tests/cases/link.txt``, and a plusarg of the same name in capitals
 (``+TR_KP=10``) overrides a setting for one run.
 
-Under double talk the far-end signal mostly decides the direction of each
-canceller update, so the residual echo falls with the step and convergence
-slows with it. From zero under double talk the gears take tens of thousands of
-symbols to the residual that the hand-over needs, about -30 dB of
-misadjustment at an echo 9 dB above the far end. Only ec_converge starts the
-canceller from zero. The other echo tests and the timing tests in echo
-builds load the channel's echo path into the window during restart, as
-software that keeps its echo estimate across a restart would, and adapt in
-the tracking gear.
+Under double talk the far-end signal mostly decides the sign of the raw
+residual, so the residual source levels off near -23 dB of misadjustment,
+short of the -30 dB that the hand-over needs at an echo 9 dB above the far
+end. The ec_err tests therefore program the error source switch of the
+specification (EC_ERR with STATE 2 and AFTER 16, EC_ERR_GEAR 0x0E02_CA80), so
+the canceller adapts on the symbol error from 1,024 decisions into BLIND.
+ec_converge keeps the residual source throughout and starts the far end
+after a silent lead-in. ec_converge and the ec_err tests start the canceller
+from zero. The other echo tests and the timing tests in echo builds load the
+channel's echo path into the window during restart, as software that keeps
+its echo estimate across a restart would, and adapt in the tracking gear.
 
-A fixed FFE bank equalizes only near the interpolator fraction it was
-computed for, and a frequency offset sweeps that fraction. The timing tests
-therefore start from the channel's fixed bank with FFE adaptation in TRAIN and
-tracking in DATA (``tr_adapt_cfg``). The cursor tap and the DFE stay fixed,
-because the loop needs b1 fixed as well as c_K. The loop and the adaptation
-are on from restart release, and KI is held at 31 until the sequencer reaches
-SYNC (``tr_ki_state``), so the start-up phase step does not wind the
-integrator up. The timing tests enable the three tail sections from N = 16
-(``tr_tails``), as the coefficient cases were designed. Software can also turn the loop and the adaptation on by
-sequencer state (``tr_en_state``, ``tr_adapt_state``). Every ``tr_trace`` decisions the timing
-tests print the MSE, the integrator and the sampling phase of the newest
-interpolant against the instants the fixed bank was made for.
+The misadjustment that the echo tests print and check is that of the
+coefficients against the channel's echo path (the best of three strobe
+alignments). After the switch it stays near where the residual source left
+it, because the symbol error does not see the part of the echo that the FFE
+does not pass to the slicer. The tests check it against -15 dB
+(``ec_mis_limit``). The misadjustment at the slicer, which the hand-over
+depends on, is not computed at the top level, so lock stands for it. The
+ec_err tests print it every ``ec_trace`` decisions with the MSE, the
+sequencer state and the source in force. For the drift runs the channel BFM
+lengthens the echo path by a fraction of a cycle (``set_echo_delay``), blending
+the echo of the two whole delays around it.
+
+The timing tests follow the start-up of "Start-up with timing recovery" in
+the interface specification. TR_CFG, TR_GEAR and TR_ANCHOR take the values of
+that start-up (tracking KP 10 and KI 23, acquisition KP 10 and KI 17 through
+SYNC, anchor on with S = 4) during restart, and nothing is written after the
+release. With the anchor on, c_K and b1 adapt like every other tap.
+
+Most timing tests start from the channel's fixed bank. A fixed FFE bank
+equalizes only near the interpolator fraction it was computed for, and a
+frequency offset sweeps that fraction, so the FFE and DFE adapt in TRAIN and
+track in DATA (``tr_adapt_cfg``). tr_slip_tails and tr_drift adapt every
+group. The tests enable the three tail sections from N = 16 (``tr_tails``),
+as the coefficient cases were designed. tr_cold starts from the cold start of
+the specification (``dv/tests/cases/adapt/startup_cold.txt``) with the three
+loop registers added, and reads no coefficient case. Every ``tr_trace``
+decisions the timing tests print the MSE, the integrator and the sampling
+phase of the newest interpolant against the instants the fixed bank was made
+for.
 
 The same testbench also builds without the design (``make test_model``, or
 ``make test_model_one TEST=name``). The model then drives the ports just after
@@ -258,25 +279,69 @@ per-landing run.
      - off-grid, missing and stopped transmit strobes while the canceller
        tracks, the watchdog dropping lock, strobes back on and off the grid,
        then a restart on the new transmit phase with lock held and the
-       misadjustment checked
+       misadjustment checked (the long run with the switch to the
+       symbol error)
    * - ec_reset
      - rst_n alone and restart alone in mid-traffic, with a window access and
        a transmit strobe in the first cycle after each (that restart starts
        on an odd far-end sample, so the bank and cursor move by one
        interpolant), then a restart released at an ADC strobe
+   * - ec_err_switch
+     - fixed equalizer banks, the canceller from zero and the far end talking
+       from the first symbol, the switch to the symbol error after 1,024
+       decisions of BLIND and on, lock, then freeze, an EC_ERR write of zero
+       after the switch, a cleared enable and other symbol-error gears with
+       lock watched
+   * - ec_err_cold, ec_err_cold_fast, ec_err_cold_slow (long)
+     - the cold start of the specification with the far end talking from the
+       first symbol (100,000 symbols of two-level PRBS, then data), every
+       group adapting, the canceller from zero with the switch, to lock
+       within 150,000 symbols, on 1_0_1 and on 1_1_1 at +200 and -200 ppm
+       with the timing start-up of the specification
+   * - ec_err_restart (long)
+     - after the switch and lock of ec_err_switch, two restarts of the local
+       end while the far end sends PAM-8 data, each back to lock within the
+       bound and tracked with lock watched (the far end starts a new training
+       burst at the release, and software moves the residual source to the
+       tracking gear and keeps the echo estimate)
+   * - ec_err_drift (long)
+     - after the switch and lock of ec_err_switch, the hybrid gain up by 8 %
+       and the echo delay by 4 cycles (0.1 % and 0.05 cycle a step) over
+       16,000 decisions of DATA, with lock watched
    * - tr_acquire_phase, tr_acquire_fast, tr_acquire_slow
      - acquisition to lock from a sampling phase offset and from +200 and
-       -200 ppm, with the integrator checked against the offset
+       -200 ppm, with the integrator printed (held to 20 ppm in runs of
+       30,000 decisions)
+   * - tr_settle_m200, tr_settle_m100, tr_settle_0, tr_settle_p100, tr_settle_p200
+     - acquisition from -200 to +200 ppm, each from a far-end phase drawn
+       from the seed, to lock, then the integrator within 20 ppm of the offset
+       from decision 30,000 on (long run). The short run stops at 6,000
+       decisions and prints the figures only
+   * - tr_cold_m200, tr_cold_p200
+     - a cold start at -200 and +200 ppm with every group adapting, to lock
+       within 150,000 symbols, then lock held to the end of the run
    * - tr_slip
      - slips at full ppm after lock, bit-exact, with lock held and the latency
        checked on every decision
+   * - tr_slip_tails_m200, tr_slip_tails_p200
+     - slips of advance 2 (-200 ppm) and of advance 0 (+200 ppm) after every
+       group, tails included, has adapted for 3,000 decisions past lock, with
+       lock held
    * - tr_cursor_slips
      - slips of both kinds between the cursor and the newest tap with a late
-       cursor, at -200 ppm and, after a restart, at +200 ppm, the one-sided
-       form, and a zero advance at cursor 0
+       cursor, at -200 ppm and, after a restart, at +200 ppm, with lock held
+       from 3,000 decisions after lock, the one-sided form, and a zero advance
+       at cursor 0
+   * - tr_gear_len
+     - acquisition from -100 ppm with an acquisition gear of 768 decisions
+       (TR_GEAR.LEN = 12) and the anchor at S = 2
+   * - tr_hold
+     - the anchor and the gears off with every group adapting: c_K and b1
+       keep their committed words while the taps next to the cursor adapt
    * - tr_drift
-     - a run at 200 ppm with FFE tracking, the FFE read by capture, cursor tap
-       fixed and tap centroid bounded
+     - a run at +200 ppm with every group adapting, the FFE read by capture
+       at the end of TRAIN and every 2,500 decisions, its energy centroid
+       within 0.5 tap of the value at the end of TRAIN
    * - adapt_startup
      - blind start on a benign channel from a single cursor tap committed
        during restart: AGC, two-level BLIND adaptation, PRBS synchronization,
@@ -314,6 +379,11 @@ per-landing run.
    * - tail_bq_shift
      - a biquad with a double root at 0.998 and no output, at biquad input
        shifts 0 and 15, then the gains and poles adapting at shift 15
+
+Each timing run prints a RESULT line with its figures: the decision of lock,
+the end of SYNC and the integrator there, the decision from which the
+integrator stays within 20 ppm, its range at the end, the slips and, for
+tr_drift, the centroid range.
 
 Accuracy and convergence
 ------------------------
