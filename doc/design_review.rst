@@ -9,9 +9,13 @@ plan and the requirements. Rows N1 to N6 come from a review of the tail
 sections, adaptation, proposals, echo canceller and timing recovery sections
 of the specification, made the same way before those units were merged. Rows
 T1 and T2 were found later, in a reading of the echo canceller against the
-requirements and in top-level runs of timing recovery. Where the covering test
-does not exist yet, the row says so, and the case is carried in the known
-issues.
+requirements and in top-level runs of timing recovery. Rows U1 to U4 come from
+a review of the architecture's revisions after integration (echo canceller
+error, registered read, timing anchor, setup phase in reset), and rows V1 to V4
+and W1 to W3 from a review of the specification of the timing loop gears and
+anchor and of the echo canceller's symbol-error update, made before their
+tests were written. Where the covering test does not exist yet, the row says
+so, and the case is carried in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -232,7 +236,111 @@ issues.
        offset of 0.45 sample), and a start-up phase step winds the loop
        integrator up to its clamp.
      - high
-     - b1 is held like the cursor tap with TR_ENABLE = 1, and software starts
-       the loop with KI = 31 until SYNC ("Loop and adaptation").
-     - test_adapt (b1 holds), tr_acquire_phase. The runs at -200 ppm and
-       tr_cursor_slips still fail (see the known issues).
+     - Replaced by the anchor of row U3. With TR_ANCHOR.EN clear, b1 and c_K
+       are still held as before.
+     - test_adapt (holds with the anchor off, release with it on),
+       tr_acquire_phase.
+   * - U1
+     - Fixed per-phase signs for a symbol-error update of the echo canceller
+       ignore the interpolator. With c_(K-1) = -0.6, c_K = 1 the loop gain of
+       the update is +1.6 at mu = 0 and -0.22 at mu = 0.7, so the update pushes
+       the echo up for mu above about 0.62. The residual source alone levels
+       off at -23 dB under double talk from the first symbol.
+     - high
+     - The canceller switches from the residual to the sign of the symbol
+       error (EC_ERR), with a regressor of the signs of the transmit levels
+       filtered by the even and the odd FFE taps, taken at the sample nearest
+       the cursor interpolant, and its own gears (EC_ERR_GEAR) four shifts
+       finer for the delay of up to 17 symbols.
+     - make float_echo (ch33, ch17 and ch27 over mu from 0 to 0.95 and at
+       +/-200 ppm), test_ec (switch, regressor, slips), ec_err_switch; the
+       long runs ec_err_cold, ec_err_cold_fast, ec_err_cold_slow,
+       ec_err_restart and ec_err_drift (make test_top_long).
+   * - U2
+     - Under a registered read, a clear-on-read register would clear an event
+       that lands on the setup edge: a commit refused at a boundary on the
+       setup edge of a status read returns pending 1 and refused 0, and the
+       refused flag is cleared.
+     - high
+     - No register clears on read, and a read changes no state. A read returns
+       every register as of the edge that ends its setup phase, and EVENT and
+       ALARM_CAUSE are cleared by writing back the value read, so a bit set at
+       that edge or later stays for the next read. A counter still clears
+       whole on a write (see the known issues).
+     - test_regs (read, clear and event at every offset), apb_read_events.
+   * - U3
+     - Holding c_K and b1 does not anchor the timing loop. The detector on z
+       sees (h_1 - b1) - h_(-1), the free T/2 FFE drives h_(-1) to 0 and h_1 to
+       b1 at any phase, and the loop random-walks with the FFE following it.
+     - medium
+     - A second Mueller-Muller detector on the cursor interpolant, a fixed
+       reference path, is added to the loop with the gain of TR_ANCHOR, and
+       c_K and b1 adapt while it is on. Loop gears (TR_GEAR) switch from
+       acquisition to tracking at the first TRAIN symbol.
+     - make float_timing (ch04, long run at +200 ppm), test_tr (gears,
+       anchor), tr_settle_m100, tr_settle_p100, tr_slip_tails_m200,
+       tr_slip_tails_p200; tr_drift and the cold starts tr_cold_m200 and
+       tr_cold_p200 in make test_top_long. The worst lines are open (V1).
+   * - U4
+     - A setup phase taken in the last reset cycle is never decoded, so the
+       access completes with PRDATA 0 and no PSLVERR: BUILD reads 0 and an
+       unmapped address reads OKAY.
+     - medium
+     - A flag set only by a decode outside reset. An access phase that finds
+       it clear gets one wait state and is decoded in it.
+     - test_regs (setup phase in the last reset cycle, setup phases around
+       restart), reset_apb_edges, reset_test_mode.
+   * - V1
+     - With the shipped loop registers the loop loses the phase on the worst
+       lines. On ch33 at 0 ppm the detector noise of the closed eye drives the
+       integrator to the 400 ppm clamp in AGC, the cursor phase walks by about
+       20 symbols in 40,000 decisions and TRAIN ends at an MSE of 1.7 to
+       3.4 LU^2, against 0.13 LU^2 with the loop off.
+     - high
+     - See the known issues.
+     - make float_timing on ch33; not covered at the top level.
+   * - V2
+     - The settling tolerance of 20 ppm holds only at 34 dB input SNR. At the
+       requirement's noise level on ch04 the integrator spans 216 to 251 ppm
+       at +200 ppm over decisions 20,000 to 40,000.
+     - medium
+     - See the known issues.
+     - Not covered.
+   * - V3
+     - The float64 results do not show that the loop holds the far end's
+       frequency before TRAIN or behaves alike for both signs, and the model
+       ran only ch04 and ch27. Its tail update overflows on ch33.
+     - medium
+     - See the known issues.
+     - Not covered.
+   * - V4
+     - The cold start of the timing builds names both a single cursor tap and
+       the three-tap bank of the cold start registers.
+     - low
+     - See the known issues.
+     - Not covered.
+   * - W1
+     - The count towards the echo switch had no stated width, start or
+       comparison, so a write of EC_ERR in DATA could switch at once, never,
+       or at an arbitrary later decision.
+     - medium
+     - The count runs only while STATE is not 0, is 14 bits wide and stops at
+       the switch, and the switch comes at the first counting decision at
+       which the count is at least 64 AFTER.
+     - test_ec (switch), ec_err_switch.
+   * - W2
+     - The echo design basis switches at symbol 2,048 with an MMSE equalizer
+       and ideal timing, while the block switches 1,024 decisions into BLIND
+       with the blind equalizer still opening the eye.
+     - medium
+     - The top-level cold starts with the far end talking from the first
+       symbol run the block's own start-up.
+     - ec_err_cold, ec_err_cold_fast, ec_err_cold_slow (make test_top_long).
+   * - W3
+     - The float64 runs cited for the step of the symbol-error source do not
+       isolate the delay: gears 4, 6 and 8 fail and gears 8, 10 and 12 pass
+       both with and without it.
+     - low
+     - Not fixed. The gears were chosen by the runs, and the 0.09 factor of
+       the delay is a bound from theory (2 sin(pi / 70) for 17 symbols).
+     - make float_echo.
