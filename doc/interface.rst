@@ -68,6 +68,11 @@ Ports
      - in
      - 1
      - asynchronous reset, active low, deasserted through a two-flop synchronizer
+   * - test_mode
+     - in
+     - 1
+     - scan test mode, low in function. High bypasses the reset synchronizer, so rst_n
+       drives every asynchronous reset of the block directly
    * - adc_strobe
      - in
      - 1
@@ -107,15 +112,15 @@ Ports
    * - prdata
      - out
      - 32
-     - APB4 read data, zero when not reading
+     - APB4 read data, registered, zero outside the completing access phase of a read
    * - pready
      - out
      - 1
-     - high except while the block is in reset (zero wait states)
+     - high except while the block is in reset and in a wait state (see "APB timing")
    * - pslverr
      - out
      - 1
-     - error response, valid in the access phase
+     - error response, registered, high only in the completing access phase
    * - dec_strobe
      - out
      - 1
@@ -517,10 +522,12 @@ stays pending through the cycle after the edge, and its EVENT bit and, for a
 capture, the new contents of S are visible from the second cycle after the
 edge. While a request is pending, STATUS.COMMIT_PEND (STATUS.CAPTURE_PEND) is
 set, and these accesses get PSLVERR and change nothing: a write to S, a second
-CMD.COMMIT, a CMD.CAPTURE, and during a capture also every read of S. Reads of
-S during a commit return S, which is the set under test. The request itself
-counts as pending from its own access phase, so a second request in the next
-access phase is refused. A commit therefore
+CMD.COMMIT, a CMD.CAPTURE, and during a capture also every read of S. An
+access is refused when the request is pending in its decode cycle (see "APB
+timing"). Reads of S during a commit return S, which is the set under test.
+The flags rise in the cycle after the access phase of the request, which is
+the earliest setup phase of the next transfer, so a second request right
+behind the first is refused. A commit therefore
 lands exactly the set that was tested, and a capture overwrites no write that
 software believes done.
 
@@ -659,32 +666,57 @@ before the subtract cycle.
 Update
 ^^^^^^
 
-When sample m is updated, every tap of its phase changes by sign-error LMS:
+Sign-error LMS updates the taps of one phase per sample. The error comes from
+one of two sources:
 
-    h[p][j] = sat(h[p][j] + sgn(r_m) * t(i_m - j) * 2^(15 - s), 24)
+* the residual r_m of the sample itself, from reset or restart until the
+  switch (see "Error source switch");
+* the sign of the symbol error of a decision, dec_error of symbol k, after the
+  switch.
 
-with sgn(0) = 0, t the level of the symbol (0 for a missing symbol) and s the
-step shift of the gear of sample m. The change is in LSBs of h (2^-23), so a
-tap moves by |t| * 2^-(s + 8), from 7 * 2^-8 at s = 0 down to 2^-23 for
-|t| = 1 at s = 15. The product is formed by shift and add, and the sum
-saturates to the S24F23 range before it is stored. The taps are
-updated six at a time. The update of taps 6q to 6q + 5 (q = 0..15) lands at
-the clock edge that ends cycle a_m + 2 + q, and v_{m+2}[j] is the value of the
-tap right after that edge. The two phases alternate, so the store serves six
-reads and six writes for the update in every cycle.
+The residual carries the far-end signal. Once the far end talks and its eye is
+open, the far end alone decides the sign of r_m and the residual source levels
+off near -23 dB of misadjustment, where the hand-over needs about -30 dB. The
+symbol error no longer contains the far-end symbols, but it sees the residual
+echo through the interpolator and the FFE, several symbols late. Its update
+therefore uses the transmit levels filtered by the FFE taps as the regressor,
+and a finer step.
+
+Both sources use the same sweep. When sample m is updated, every tap j of its
+phase p changes by
+
+    h[p][j] = sat(h[p][j] + sgn(err_m) * g_m[j] * 2^(15 - s), 24)
+
+with sgn(0) = 0 and s the step shift of the gear of sample m. With the residual
+source err_m = r_m and g_m[j] = t(i_m - j), the level of the symbol (0 for a
+missing symbol). With the symbol-error source err_m = dec_error of the symbol
+chosen for sample m and g_m[j] is -1, 0 or 1 (see "Symbol-error regressor").
+The change is in LSBs of h (2^-23), so a tap moves by |g| * 2^-(s + 8), from
+7 * 2^-8 at s = 0 down to 2^-23 for |g| = 1 at s = 15. The product is formed
+by shift and add, and the sum saturates to the S24F23 range before it is
+stored. The taps are updated six at a time. The update of taps 6q to 6q + 5
+(q = 0..15) lands at the clock edge that ends cycle a_m + 2 + q, and
+v_{m+2}[j] is the value of the tap right after that edge. The two phases
+alternate, so the store serves six reads and six writes for the update in
+every cycle.
 
 Sample m is updated when it is not missing and, in cycle a_m + 1,
-EC_CFG.ADAPT_EN is set and EC_CFG.FREEZE is clear. An EC_CFG write with its
+EC_CFG.ADAPT_EN is set, EC_CFG.FREEZE is clear and, with the symbol-error
+source, a symbol is chosen for it. An EC_CFG or EC_ERR_GEAR write with its
 access phase at or before a_m is therefore in force for sample m.
 
-Let c_m be the number of samples updated since the latest of reset, restart
-and the last sample that found ADAPT_EN clear. Sample m uses the step shift
-SH0 while c_m < 1024 LEN0, SH1 while c_m < 1024 (LEN0 + LEN1), and SH2 after
-that. FREEZE holds c_m, so adaptation resumes in the gear it left. Clearing
-ADAPT_EN starts the schedule again from gear 0.
+Let c_m be the number of samples updated since the latest of reset, restart,
+the switch and the last sample that found ADAPT_EN clear. With the residual
+source sample m uses the step shift EC_CFG.SH0 while c_m < 1024 LEN0, SH1
+while c_m < 1024 (LEN0 + LEN1), and SH2 after that, with LEN0 and LEN1 of
+EC_CFG. With the symbol-error source the same rule takes SH0, SH1, SH2, LEN0
+and LEN1 from EC_ERR_GEAR. FREEZE holds c_m, so adaptation resumes in the gear
+it left. Clearing ADAPT_EN starts the schedule of the source in force again
+from gear 0.
 
-A tap moves |t| steps per update, 4 on average over the PAM-8 levels, so
-its mean movement is about two shifts above the step of its gear.
+With the residual source a tap moves |t| steps per update, 4 on average over
+the PAM-8 levels, so its mean movement is about two shifts above the step of
+its gear. With the symbol-error source it moves one step.
 
 A sample counts once in CNT_SAT_EC if its residual or the update of any of its
 taps saturates. The count is made at the edge that ends cycle a_m + 18.
@@ -695,15 +727,212 @@ taps saturates. The count is made at the edge that ends cycle a_m + 18.
    * - cycle
      - echo canceller, sample m of phase p
    * - a_m
-     - ADC strobe
+     - ADC strobe, and dec_strobe of symbol k when d_k = m
    * - a_m + 1
-     - r_m formed, the newest transmit term added last; EC_CFG and gear taken
+     - r_m formed, the newest transmit term added last; EC_CFG, EC_ERR_GEAR,
+       the source, the gear and the symbol chosen for sample m taken
    * - a_m + 2 + q, q = 0..15
      - update of taps 6q to 6q + 5 of phase p lands at the end of the cycle
    * - a_m + 18
      - CNT_SAT_EC counts sample m
    * - a_m + 33
      - r_{m+2} formed from v_{m+2}
+
+Error source switch
+^^^^^^^^^^^^^^^^^^^
+
+EC_ERR.STATE names the sequencer state from which decisions count towards the
+switch, and EC_ERR.AFTER how many of them, in units of 64. With STATE = 0 no
+decision counts and the residual source stays in force, which is the reset
+value. With STATE from 1 to 5 a decision counts when the sequencer state in its
+dec_strobe cycle has a code from STATE to 5 (DATA). This is the state that set
+the mode of the symbol, unless a budget ran out since. The count is 14 bits
+wide and never wraps, because it stops at the switch and 64 AFTER is at most
+16,320. The switch happens at the end of the dec_strobe cycle of the first
+counting decision at which the count, with that decision included, is at least
+64 AFTER. A write that lowers AFTER below the count, or that sets STATE from 0
+during DATA, therefore switches at the next counting decision. From the switch
+until restart or reset the symbol-error source is in force. Sample m uses the
+source in force in cycle a_m + 1, so the first sample updated from a symbol
+error is d_k of the decision that switched (see "Decision samples"), and it
+uses that decision. Each decision is counted under EC_ERR as it stands in its
+dec_strobe cycle, so a write with its access phase before that cycle applies
+to it.
+
+We use STATE = 2 (BLIND) and AFTER = 16, so the canceller changes source 1,024
+decisions into the blind start, once the AGC has settled and the two-level
+decisions are usable. Writes of EC_ERR do not undo a switch that has happened.
+The count and the switch are cleared by reset and restart only. EC_CFG.ADAPT_EN
+and FREEZE do not stop the count.
+
+Decision samples
+^^^^^^^^^^^^^^^^
+
+The dec_strobe of symbol k falls exactly on the grid point of an ADC sample,
+because it comes LAT + 16 K = 16 (K + 3) cycles after the strobe of the cursor
+basepoint b(n_k - K). We call that sample d_k = b(n_k - K) + K + 3. Let
+h_k = 1 when the cursor interpolant lies at least half a sample after its
+basepoint (mu(n_k - K) >= 2^31), else h_k = 0. Without timing recovery
+h_k = 0. The sample nearest the cursor interpolant is then b(n_k - K) + h_k,
+and the sample top_k = d_k - 3 + h_k sits K samples after it, near tap 0.
+
+With the symbol-error source sample m is given a symbol as follows:
+
+* the symbol k with d_k = m, if there is one;
+* else the symbol k with d_k = m - 1, if there is one;
+* else none, and sample m is not updated.
+
+Symbols are normally 32 cycles apart, so symbol k updates the phase of d_k in
+the sweep of sample d_k and the other phase in the sweep of d_k + 1. Around a
+slip (the cursor basepoint moves by 0 or 2 samples instead of 1) two symbols
+can be 16 cycles apart, and then the second phase of the older symbol is never
+updated. When they are 48 cycles apart, sample d_k + 2 is not updated.
+
+Symbol-error regressor
+^^^^^^^^^^^^^^^^^^^^^^
+
+For every transmit symbol i the canceller keeps two filtered levels, the
+transmit levels through the even and through the odd FFE taps:
+
+    F_0(i) = sum_{l=0..15} q_{2l} * t(i - l)
+    F_1(i) = sum_{l=0..15} q_{2l+1} * t(i - l)                     (exact)
+
+with q_j = floor(c_j / 2^11) (S7F4), c_j the datapath coefficient of FFE tap j
+(S18F15, the upper 18 bits of its word in bank A), and q_j = 0 for a tap that
+the FFE mask in force for the datapath disables. F_0(i) and F_1(i) are formed
+for every symbol that enters the canceller, missing ones included (t = 0),
+from bank A and the FFE mask as they stand in cycle b_i + 1, in which symbol i
+enters. The canceller accumulates one product of each tap parity per cycle
+over the next 16 cycles, and F_0(i) and F_1(i) enter the filtered history at
+boundary i + 1, together with the next symbol. F(i) = 0 for i < 0 and for
+every symbol before reset or restart. The products are formed by shift and
+add, and only sgn(F) is kept.
+
+Let k be the symbol chosen for sample m and h = h_k. The regressor of tap j is
+
+    g_m[j] = sgn(F_{1-h}(i_m - 2 + h - j))      when d_k = m
+    g_m[j] = sgn(F_h(i_m - 2 - j))              when d_k = m - 1
+
+Tap j' of the FFE takes the residual of sample top_k - j' when every
+interpolant lies nearest its own sample, and the samples of phase p come from
+FFE taps of one parity only, so g_m follows the path from the ADC sample
+through the interpolator and the FFE to the slicer to within half a sample.
+The regressor reaches back to symbol i_m - 112, which the canceller keeps in
+its level and filtered histories.
+
+A fixed sign per phase, or a sign taken from the FFE taps next to the cursor,
+does not follow the path on long lines. Those FFEs spread their energy over
+many taps of alternating sign, so the loop gain of such an update changes sign
+inside the band and the canceller diverges.
+
+Step of the symbol-error source
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The update of symbol k reaches the taps 16 (K + 3) cycles after the cursor
+basepoint, up to 17 symbols, and its effect on the slicer is seen only in
+later decisions. That delay cuts the loop gain at which the update stays
+stable to about 0.09 of the undelayed value, so gear 0 of EC_ERR_GEAR starts
+four shifts (a factor of 16) below the step an undelayed loop could take. In a
+float64 run of 16,000 symbols on ch33 at mu = 0.4 (PAM-8 data from symbol
+12,000, otherwise as in "Design basis"), gear shifts of 4, 6 and 8 ended at a
+slicer misadjustment of -20.0 dB, and -20.4 dB with the full delay, while 8,
+10 and 12 ended at -44.9 and -44.6 dB.
+
+We use EC_ERR_GEAR = 0x0E02_CA80: SH0 8 for 2,048 updated samples (1,024
+symbols), SH1 10 up to 16,384, then SH2 12.
+
+Special cases
+^^^^^^^^^^^^^
+
+* Freeze. EC_CFG.FREEZE stops the updates of both sources and holds c_m. The
+  switch count goes on. The freeze of the adaptation engine (FREEZE.THR) does
+  not apply to the canceller.
+* Impulse burst. A symbol moves a tap by one step at most, whatever the size
+  of its error, so a burst of B symbols moves a tap by at most B steps of the
+  gear in force. The residual source moves a tap by at most 7 steps per sample.
+* Slip. Handled by the choice of symbols above. The regressor follows the
+  slip through d_k and h_k, and no update is repeated.
+* Transmit strobe faults. A missing transmit symbol has t = 0 in the estimate,
+  in the residual update and in F. A strobe dropped off the grid is replaced
+  by the missing symbol at its grid point.
+* Missing ADC sample. It is not updated, so the symbol chosen for it loses the
+  update of that phase.
+* Restart. Restart clears the switch and its count, c_m, both histories and the
+  symbols waiting for a sample. Decisions before restart are never used.
+
+Design basis
+^^^^^^^^^^^^
+
+The float64 model ``dv/python/pk_float_echo.py`` (``make float_echo``) runs the
+canceller on the echo channels with the strongest FFE boost (ch33 and ch17,
+30.4 and 28.6 dB of loss at half the symbol rate) and on ch27 of ec_converge,
+with the echo 9 dB above the far-end signal as in ec_converge, AWGN of 0.002
+and the far end talking from the first symbol: two-level decisions for 3,000
+symbols, the two-level PRBS until symbol 20,000, then PAM-8 data. The equalizer
+is the MMSE FFE, DFE and tail bank of each interpolator fraction, the timing is
+ideal, and the residual source uses shifts 6, 8 and 10 until the switch at
+symbol 2,048. The symbol-error gears are those above. We measure the
+misadjustment at the slicer: the power of the residual echo through the
+interpolator and the FFE over that of the whole echo through the same path.
+The hand-over needs -30 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - fraction or offset
+     - slicer misadjustment at symbol 9,000
+     - at symbol 30,000
+     - MSE at symbol 30,000
+   * - ch33
+     - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
+     - -42.7 to -43.4 dB
+     - -46.5 to -47.0 dB
+     - -25.6 to -26.3 dB
+   * - ch33
+     - +200 ppm, -200 ppm
+     - -42.2, -42.1 dB
+     - -46.1, -44.4 dB
+     - -25.4, -24.7 dB
+   * - ch17
+     - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
+     - -44.0 to -44.9 dB
+     - -51.1 to -51.8 dB
+     - -26.0 to -27.0 dB
+   * - ch17
+     - +200 ppm, -200 ppm
+     - -44.0, -43.4 dB
+     - -50.2, -46.8 dB
+     - -26.2, -24.1 dB
+   * - ch27
+     - mu = 0, 0.2, 0.4, 0.6, 0.8, 0.95
+     - -44.4 to -45.7 dB
+     - -52.1 to -53.0 dB
+     - -32.8 to -34.7 dB
+   * - ch27
+     - +200 ppm, -200 ppm
+     - -43.3, -38.9 dB
+     - -44.1, -42.9 dB
+     - -30.6, -31.0 dB
+
+Every run is below -30 dB by symbol 9,000, 7,000 symbols after the switch, and
+stays there. The worst value after symbol 9,000 in the reports every 4,000
+symbols is -34.2 dB (ch27 at -200 ppm). The coefficient misadjustment stays
+between -19.6 and -25.4 dB, near where the residual source left it, because the
+part of the echo that the FFE does not pass to the slicer is invisible to the
+symbol error. The model applies the update of symbol k to both phases at
+sample d_k, up to two samples before the block does. On ch33 at mu = 0.5 it
+was run again with the update a further 27 samples late (the 17 symbols of
+K = 31). It ended at -46.6 dB, and at -46.1 and -44.2 dB at +200 and -200 ppm,
+as without the added delay.
+
+The same runs with the regressor signs taken from the path weight of the two
+samples around the cursor (interpolator weights times FFE taps K - 2 to
+K + 2) end at a slicer misadjustment of +1.7 to +9.4 dB on ch33 and ch17 for
+mu up to 0.8 and at both offsets, near -15 to -19 dB at mu = 0.95, and between
+-19.1 and -22.6 dB on ch27 for mu up to 0.4 and at +200 ppm. Fixed per-phase
+signs end between -19.0 and +7.2 dB on ch33 and between -19.9 and -31.4 dB on
+ch27.
 
 Coefficient access
 ^^^^^^^^^^^^^^^^^^
@@ -724,12 +953,13 @@ or during restart at the end of the cycle after its access phase. The written
 value replaces the coefficient at that edge.
 
 A write is pending from the cycle after its access phase through cycle u. A
-second write to the window while one is pending gets PSLVERR and changes
-nothing. Writes 33 or more cycles apart are never refused.
+write to the window whose decode cycle (see "APB timing") finds an earlier
+write pending gets PSLVERR and changes nothing. Writes whose access phases are
+34 or more cycles apart are never refused.
 
 A read returns h[p][j] sign-extended to 32 bits, as it stands after the edge
-that ends the setup phase of the read. When a write to the same coefficient is
-pending in the setup phase, the read returns the written value instead. Reads
+that ends the decode cycle of the read. When a write to the same coefficient is
+pending in the decode cycle, the read returns the written value instead. Reads
 are answered in their access phase and never get PSLVERR.
 
 Requests that meet on one coefficient:
@@ -756,7 +986,9 @@ Restart and reset
 ^^^^^^^^^^^^^^^^^
 
 Restart clears the transmit history (earlier symbols count as t = 0), the
-numbering of samples and symbols, the partial estimates and the gear count.
+filtered history, the numbering of samples and symbols, the partial estimates,
+the gear count, the error source switch and its count, and the symbols waiting
+for a sample.
 Restart cycles are the cycles in which CTRL.RESTART is set, from the cycle
 after the access phase that sets it, and the cycle of an internal restart. An
 update whose edge ends a restart cycle is dropped, so restart can cut the
@@ -767,8 +999,8 @@ before restart. A sample or transmit symbol whose strobe is in the last cycle
 before restart is ignored, because it would reach the canceller in the first
 restart cycle.
 
-The coefficients and EC_CFG are kept through restart, like the rest of the
-configuration. Reset clears every coefficient to zero.
+The coefficients, EC_CFG, EC_ERR and EC_ERR_GEAR are kept through restart,
+like the rest of the configuration. Reset clears every coefficient to zero.
 
 Line conditioner
 ~~~~~~~~~~~~~~~~
@@ -922,22 +1154,32 @@ where the loop settles. Otherwise the FFE must track in DATA
 Loop
 ^^^^
 
-For every decision the detector takes z_k (the loop value, S24F16) and D(k)
-(the feedback level of the mode, see "DFE and slicer"), with z and D of the
-symbol before, which are zero for the first symbol after reset or restart:
+For every decision the loop takes z_k (the loop value, S24F16), D(k) (the
+feedback level of the mode, see "DFE and slicer") and the cursor interpolant
+r_k = v(n_k - K) (S16F10), with z, D and r of the symbol before, which are zero
+for the first symbol after reset or restart. It forms two Mueller-Muller
+detectors, one on the equalized value and one on the cursor interpolant alone:
 
     tau_k = z_k * D(k-1) - z_{k-1} * D(k)         (S28F16, exact)
+    rho_k = r_k * D(k-1) - r_{k-1} * D(k)         (S21F10, exact)
 
-With TR_CFG.EN set, the integrator I and the step correction update as
+With TR_ANCHOR.EN set the loop steers on
 
-    I     = sat(I + floor(tau_k * 2^16 / 2^KI), +/-I_MAX)
-    delta = sat(I + floor(tau_k * 2^16 / 2^KP), +/-2^24)
+    theta_k = tau_k + rnd(rho_k * 2^6, S)          (S29F16, exact)
 
-with the new I in the second line, KP = TR_CFG.KP, KI = TR_CFG.KI and
-I_MAX = 1717987 (400 ppm of a sample per interpolant, twice the line's
-tolerance). With EN clear, I is kept and delta = I. An update in which either
-clamp changes its value counts once in CNT_SAT_TR. A late sampling phase gives
-a negative tau and shortens the step.
+with S = TR_ANCHOR.SHIFT (rnd(x, 0) = x), and with it clear on
+theta_k = tau_k. With
+TR_CFG.EN set, the integrator I and the step correction update as
+
+    I     = sat(I + floor(theta_k * 2^16 / 2^KI), +/-I_MAX)
+    delta = sat(I + floor(theta_k * 2^16 / 2^KP), +/-2^24)
+
+with the new I in the second line, KP and KI the shifts of the gear of symbol
+k (see "Loop gears" below) and I_MAX = 1717987 (400 ppm of a sample per
+interpolant, twice the line's tolerance). The clamps are symmetric. With EN
+clear, I is kept and delta = I. An update in which either clamp changes its
+value counts once in CNT_SAT_TR. A late sampling phase gives a negative
+theta and shortens the step.
 
 The loop updates once per dec_strobe, in every sequencer state that makes
 decisions, whenever EN is set. The NCO can only change interpolants not yet
@@ -946,59 +1188,201 @@ arrives. That step uses the loop after every symbol k with
 
     b(n_k - K) + K + 4 <= b(n)
 
-and no later symbol. The loop needs nothing else from the equalizer. The cursor
-tap c_K is never adapted with TR_ENABLE = 1 (see "Groups").
+and no later symbol. The loop needs nothing else from the equalizer.
 
-Reset and restart clear I, delta, the detector history and the slip history
-(there is no previous slip). A write of TR_CFG.KP, KI or EN applies to every
-update whose dec_strobe comes after its access phase. An update whose
-dec_strobe is in the access phase or up to two cycles before it may use the
-old or the new value of each field. MU0 is taken in the last cycle of restart.
-TR_STATUS reads I.
+Reset and restart clear I, delta, the detector history (z, D and r), the gear
+state and the slip history (there is no previous slip). A write of TR_CFG,
+TR_GEAR or TR_ANCHOR applies to every update whose dec_strobe comes after its
+access phase. An update whose dec_strobe is in the access phase or up to two
+cycles before it may use the old or the new value of each field. MU0 is taken
+in the last cycle of restart. TR_STATUS reads I.
 
 A slip counts once in CNT_SLIP, in the cycle its interpolant leaves the
 interpolator. A slip never moves the latency, because tap j of symbol k is
 interpolant n_k - j by number and the schedule is anchored to the cursor
 basepoint.
 
-Loop and adaptation
-^^^^^^^^^^^^^^^^^^^
+Loop gears
+^^^^^^^^^^
 
-Both terms of the detector are errors that adaptation removes. The DFE tap b1
-cancels the postcursor that z_k D(k-1) measures, and the FFE removes the
-precursor that z_{k-1} D(k) measures. A fixed c_K does not hold the phase of a
-T/2 FFE, because the taps next to the cursor can move it by a fraction of a
-sample. We rely on these rules:
+The loop has an acquisition gear (TR_GEAR.KP and TR_GEAR.KI) and a tracking
+gear (TR_CFG.KP and TR_CFG.KI). With TR_GEAR.EN clear every update uses the
+tracking gear. With it set, the updates after reset or restart use the
+acquisition gear until the acquisition ends, and the tracking gear from then
+on until the next restart. The acquisition ends with the first symbol k for
+which
 
-* With TR_ENABLE = 1, b1 must stay fixed like c_K. An adapted b1 leaves the
-  detector with the residual precursor of the minimum-MSE FFE, which has one
-  sign at every phase, so the loop and the FFE drift together. On channel 4 at
-  0 ppm and a far-end phase of 0.45 sample, with the FFE tracking, the
-  interpolants drifted by about 4 samples in 6,000 decisions with the DFE
-  adapting and stayed within 0.04 sample over 3,300 decisions with the DFE
-  fixed.
-* The loop must hold the far end's frequency before the FFE adapts, that is
-  by the end of SYNC. Once the FFE adapts it absorbs part of the phase error,
-  and the integrator moves only with what is left (at -200 ppm it stalled
-  near -100 ppm).
-* A phase error of e samples that the proportional path removes at start-up
-  moves the integrator by about e * 2^(31 + KP - KI) on its way, in the
-  direction of the correction. With KP = 10 and KI = 19 a step of 0.45 sample
-  takes it to the I_MAX clamp, and 0.2 sample to about 200 ppm.
+* TR_GEAR.LEN = 0 and the sequencer state in the dec_strobe cycle of symbol k
+  is TRAIN, DATA or FAIL, or
+* TR_GEAR.LEN is not zero and c_k >= 64 * LEN, where c_k is the number of
+  dec_strobes since reset or restart before that of symbol k.
 
-Software therefore starts the loop with TR_CFG.KI = 31, which leaves the
-integrator practically still, and writes the tracking KI once STATUS shows
-SYNC. The proportional path takes the phase in BLIND, and the integrator starts
-from zero. With the DFE fixed and this start, the acquisition from a
-0.45-sample offset on channel 4 at 0 ppm (KP = 10, KI = 19, FFE tracking)
-reaches lock after about 4,100 decisions and holds it over the 300 decisions
-that follow, with the integrator within 40 ppm of zero and the MSE near 0.2.
-With the integrator on from release it locks after about 3,000 decisions and
-loses lock again, and with the DFE adapting as well it does not lock.
+The update of symbol k itself already uses the tracking gear. The state in the
+dec_strobe cycle of symbol k is the state after decision k - 1, the one that
+set the mode of symbol k, so with LEN = 0 the first TRAIN symbol is the first
+tracking update. The end of the acquisition is decided for every symbol,
+whatever TR_CFG.EN and TR_GEAR.EN are, and is never undone before restart.
+Software therefore writes no loop register at a state change.
 
-At +/-200 ppm this start is not yet enough. The integrator reaches only about
-100 ppm of the 200 ppm (KI = 19), or 135 to 175 ppm (KI = 17), before the FFE
-takes over the phase error.
+The acquisition gear takes up the far end's frequency while the equalizer is
+still opening the eye. Its KI sets how fast the integrator follows a standing
+detector output. A phase error that the proportional path holds at a frequency
+offset f (in samples per interpolant) leaves a mean theta of f * 2^KP, which
+moves the integrator towards f with a time constant of 2^(KI - KP) decisions.
+The equalizer removes that standing output as it adapts, so the integrator has
+to get there first. The tracking gear then keeps the phase noise and the
+integrator noise low.
+
+Anchor
+^^^^^^
+
+Adaptation removes both terms of tau_k at any sampling phase. The DFE tap b1
+cancels the postcursor that z_k D(k-1) measures, and the FFE cancels the
+precursor that z_{k-1} D(k) measures. A T/2 FFE also shifts its response by a
+fraction of a sample with the taps next to the cursor, and it does so in the
+excess band, where the line leaves almost no signal, whether c_K is held or
+not. Once the equalizer has converged, tau_k has zero mean at every phase, the
+loop random-walks on detector noise and the FFE follows it towards one end of
+its span. A held c_K or a held b1 does not change this.
+
+rho_k is the same detector on a fixed reference path, the cursor interpolant
+with a tap weight of one, so it does not depend on the equalizer. Its mean is
+proportional to h(T) - h(-T) of the line's own response around the cursor
+interpolant, which changes sign near the peak of the line's pulse. Added with a small gain it anchors the phase to the line over the
+long term, while tau_k keeps the fast response. At equilibrium the mean of
+theta is zero, adaptation keeps the mean of tau near zero, and the phase sits
+where rho has zero mean. The FFE, c_K included, the whole DFE, the tail gains
+and the poles can then all adapt (see "Groups" in "Adaptation").
+
+The gain 2^-S must stay well below that of tau. The anchor pulls the phase
+away from where the current equalizer puts the zero of tau, and the phase
+follows only as fast as the equalizer adapts to it. An anchor that is too
+strong winds the integrator up against that lag. In the float64 timing model
+(make float_timing, ch04 at +200 ppm, tracking KP 10 and KI 23)
+S = 4 kept the integrator within 13 ppm of the offset, while S = 2 left it 23
+to 74 ppm off and S = 0 drove it to the I_MAX clamp.
+
+We considered a centroid of the FFE taps, sum over j of (j - K) c_j^2, as the
+anchor and dropped it. A cold start keeps, in the excess band, the response of
+its single cursor tap, because there is no signal there to adapt it, and that
+part dominates the sum. In the float64 model an FFE adapted from a cold start
+at fixed sampling phases from 0 to 1.5 samples had centroids between 8.155 and
+8.231 taps.
+
+Start-up with timing recovery
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A cold start of a build with TR_ENABLE = 1 programs the registers of the cold
+start (see "Start-up" in "Adaptation") and the three below, during restart.
+Nothing is written after restart is released, and no tap is held. The FFE
+starts from its single cursor tap and the DFE from zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - setting
+   * - TR_CFG
+     - 0x0001_170A
+     - tracking KP 10, KI 23, loop on, MU0 0
+   * - TR_GEAR
+     - 0x0001_110A
+     - acquisition KP 10, KI 17, gears on, acquisition through SYNC
+   * - TR_ANCHOR
+     - 0x0001_0004
+     - anchor on, S = 4
+
+The integrator takes up the offset in BLIND and SYNC, while the FFE opens the
+eye, and the tracking gear then settles it. In AGC the single cursor tap leaves
+the eye closed on a long line and the detector carries little information. The
+float64 timing model (make float_timing) runs this start-up on ch04
+from a far-end phase of 0.45 sample, with AGC for 2,048 decisions, BLIND and
+SYNC for 6,000, TRAIN for 20,000 and DATA after that, and every tap, gain and
+pole adapting from the cold start. It leaves out the transformer high-pass and
+the echo.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset (ppm)
+     - integrator at the end of SYNC (ppm)
+     - within 20 ppm from decision
+     - integrator over the last 10,000 decisions (ppm)
+     - MSE over the last 10,000 decisions
+     - span of the cursor phase after TRAIN (symbol)
+   * - -200
+     - -308.8
+     - 25,821
+     - -210.0 to -191.8
+     - 0.029
+     - 0.156
+   * - -100
+     - -78.7
+     - 9,785
+     - -109.1 to -90.7
+     - 0.018
+     - 0.155
+   * - 0
+     - 19.2
+     - 8,283
+     - -1.4 to 1.6
+     - 0.016
+     - 0.031
+   * - +100
+     - -27.5
+     - 24,566
+     - 90.8 to 109.7
+     - 0.019
+     - 0.158
+   * - +200
+     - 225.9
+     - 13,267
+     - 192.1 to 211.5
+     - 0.028
+     - 0.157
+
+The integrator settles to within 20 ppm of the far end's offset, and we use
+that tolerance for the tests. The anchor leaves no standing frequency error,
+because a frequency error needs a phase error that grows, and rho_k opposes
+it. What remains is detector noise integrated with a weight of 2^-23, which
+spread the integrator by at most 10 ppm around the offset over the last 10,000
+decisions of every run. Settling takes up to about 26,000 decisions, so a test
+of the integrator runs at least 30,000 decisions from release. At the end of
+SYNC the integrator is still up to 130 ppm off, while the cursor phase is
+already held, because the proportional path and the anchor carry the
+difference.
+
+A long run at +200 ppm over 300,000 symbols (126 slips) on ch04 kept the
+cursor phase within a span of 0.157 symbol and the FFE centroid (sum of j c_j^2
+over sum of c_j^2) between 8.057 and 8.137 taps from the end of TRAIN on, with
+the integrator between 191.1 and 212.9 ppm and a worst MSE of 0.028 over 10,000
+symbols. The same run without the anchor drifted by 18 symbols, its centroid
+reached 10.445 taps, the integrator hit the I_MAX clamp and the MSE rose to
+0.354. A top-level run with everything adapting must keep the FFE centroid
+within 0.5 tap of its value at the end of TRAIN.
+
+The former start-up held the integrator (TR_CFG.KI = 31) until SYNC, so only
+the proportional path followed the offset, with a standing detector output of
+f * 2^KP. The equalizer adapted to that output and took the phase error into
+its taps, and the phase settled on one side of the line's pulse for one sign
+of the offset and on the other side for the other sign. The equalizer does
+not work equally well on both sides of an asymmetric long-line pulse, so the
+MSE, the lock time and the progress of the integrator differed with the sign.
+On 0_1_1 the link locked at decision 451 at -200 ppm and at about decision
+1,300 at +200 ppm (tr_acquire_slow and tr_acquire_fast), and the integrator,
+which starts at SYNC, had reached -40 ppm and 203 ppm. In the float64 model of
+that start-up on ch04 the cursor phase settled 0.2 symbol apart for -200 and
++200 ppm and the MSE at the end was 0.116 against 0.055. The loop arithmetic
+is not the cause. Its rounding toward minus infinity biases I by at most half
+an LSB per update (about 10^-4 ppm), both clamps are symmetric and are not
+reached, and the two slip paths lose at most one step of phase, only within 64
+interpolants of a slip. The integrator now runs from release, and the anchor
+ties the phase to the line instead of to the equalizer, so the phase sits at
+the same place for both signs. In the table above the cursor phase after TRAIN
+spans -2.882 to -2.726 symbol at -200 ppm and -2.889 to -2.732 symbol at +200
+ppm, measured from the far end's symbol instants.
+
 
 FFE
 ~~~
@@ -1181,12 +1565,12 @@ A group is updated only when its enable in ADAPT_CFG and CTRL.ADAPT_EN are
 set. FFE and DFE taps masked off in symbol k's window and the gain and poles of
 a section disabled in symbol k's window are not updated.
 
-With TR_ENABLE = 1 the cursor tap c_K and the DFE tap b1 are never updated,
-whatever ADAPT_CFG and the window masks say, and their bank words stay as
-software wrote them. A fixed c_K lets the timing loop and not the T/2 FFE set
-the sampling phase. A fixed b1 leaves the postcursor term of the timing
-detector in place, because an adapted b1 would cancel it and the loop would
-drift with the FFE (see "Loop and adaptation" in the timing recovery section).
+With TR_ENABLE = 1 and TR_ANCHOR.EN clear, the cursor tap c_K and the DFE tap
+b1 are not updated, whatever ADAPT_CFG and the window masks say, and their bank
+words stay as software wrote them. With TR_ANCHOR.EN set they adapt like every
+other tap, because the anchor of the timing loop and not these taps holds the
+sampling phase (see "Anchor" in the timing recovery section). The update of
+symbol k takes TR_ANCHOR.EN as it stands in the dec_strobe cycle of symbol k.
 
 A symbol for which at least one word is updated makes a proposal. A symbol
 makes none when no group is updated and in these cases:
@@ -1301,7 +1685,8 @@ worst channel and up to about 28,600 symbols on our set (ch12), so the cold
 runs send 100,000 symbols of PRBS.
 
 The cold start programs these registers. The others keep the values of a warm
-start.
+start. Builds with timing recovery also program the loop registers of "Start-up
+with timing recovery".
 
 .. list-table::
    :header-rows: 1
@@ -1532,7 +1917,8 @@ rst_n
 
 rst_n is asynchronous and active low. Its assertion takes effect at once. Its
 deassertion is synchronized and takes effect on the second rising clock edge
-after rst_n rises. While the block is in reset:
+after rst_n rises. The last reset cycle is the cycle that ends at that edge.
+While the block is in reset:
 
 * pready, pslverr, prdata, dec_strobe, dec_symbol, dec_soft, dec_error, lock
   and alarm are low.
@@ -1541,8 +1927,24 @@ after rst_n rises. While the block is in reset:
 Reset clears every register of the block to its reset value, every bank and
 echo coefficient to zero and every counter and cause to zero. CTRL resets with RESTART set, so the
 datapath stays in restart until software clears it. In the first cycle after
-reset ends pready is high and an APB access completes normally. A strobe in
-that cycle is not taken, because the datapath is in restart.
+reset ends pready is high unless that cycle is the access phase of a transfer
+whose setup phase lay in reset. Such a transfer gets one wait state (see "APB
+timing") and then completes with the data and response of a normal access. A
+strobe in the first cycle after reset is not taken, because the datapath is in
+restart.
+
+Test mode
+~~~~~~~~~
+
+While test_mode is high the reset synchronizer is bypassed and rst_n itself
+drives every asynchronous reset of the block, so scan controls them directly.
+Assertion and deassertion then both take effect at once, and the first rising
+edge after rst_n rises is the first edge out of reset. rst_n must not rise
+within the recovery time of that edge (the tester sets the timing). test_mode
+is low in function and must change only while rst_n is low. With the bypass
+the last reset cycle is the cycle that ends at the last rising edge while rst_n
+is low, so a setup phase in the cycle in which rst_n rises is decoded. With
+test_mode low the block behaves exactly as described in "rst_n".
 
 Soft restart
 ~~~~~~~~~~~~
@@ -1566,7 +1968,9 @@ ends cycle t + 1 (t being the access phase of the request), and an rmax change
 once its projections are done. A request pending when restart begins resolves
 by the same rule, counted from its own access phase, or at the edge that ends
 the first restart cycle if that time has already passed. Writes of CURSOR are
-allowed only while restart is set, and they apply at once.
+allowed only while restart is set, and they apply at once. Restart does not
+reset the APB slave. A setup phase in a restart cycle, the last one included,
+is decoded as usual and needs no wait state.
 
 In the first cycle after restart ends, an ADC strobe is taken and fixes the
 grid, and the sequencer is in AGC.
@@ -1574,8 +1978,10 @@ grid, and the sequencer is in AGC.
 Registers
 ---------
 
-The APB slave answers with zero wait states. An access completes in its access
-phase (psel and penable high). PSLVERR is given, with no state change, for:
+The APB slave answers with zero wait states, except for the first access
+after reset (see "APB timing"). An access is decoded in its setup phase and
+completes in its access phase (psel and penable high). PSLVERR is given, with
+no state change, for:
 
 * an address that is not mapped (including the echo coefficient window when
   EC_ENABLE = 0);
@@ -1585,12 +1991,12 @@ phase (psel and penable high). PSLVERR is given, with no state change, for:
 * a write of CURSOR while restart is not set;
 * a write of MSE_CFG.SHIFT outside 4 to 8, and a write of RMAX outside its range
   (a write with any bit above bit 21 set is outside it);
-* a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK.
+* a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK;
 * a write to the echo coefficient window while an earlier write to it is
   pending (see "Echo canceller").
 
 Reads of write-only bits return zero. Fields not listed read as zero and
-ignore writes.
+ignore writes. No register clears on read, and a read changes no state.
 
 .. list-table::
    :header-rows: 1
@@ -1794,12 +2200,32 @@ ignore writes.
      - TR_CFG
      - RW
      - 0
-     - [4:0] KP, [12:8] KI (loop shifts), [16] EN (loop on), [31:24] MU0 (phase after restart, U8F8)
+     - [4:0] KP, [12:8] KI (tracking shifts), [16] EN (loop on), [31:24] MU0 (phase after restart, U8F8)
    * - 0x0C4
      - TR_STATUS
      - RO
      - 0
      - [31:0] loop integrator I, two's complement, 2^-32 sample per interpolant (about 4295 per ppm), 0 when TR_ENABLE = 0
+   * - 0x0C8
+     - TR_GEAR
+     - RW
+     - 0
+     - [4:0] KP, [12:8] KI (acquisition shifts), [16] EN (acquisition gear on), [31:20] LEN (acquisition length in units of 64 decisions, 0 for through SYNC)
+   * - 0x0CC
+     - TR_ANCHOR
+     - RW
+     - 0
+     - [4:0] SHIFT (reference detector gain 2^-SHIFT), [16] EN (anchor on, and c_K and b1 adapt)
+   * - 0x0D0
+     - EC_ERR
+     - RW
+     - 0
+     - [2:0] STATE (sequencer state code from which decisions count towards the switch, 0 keeps the residual source), [15:8] AFTER (decisions before the switch, units of 64)
+   * - 0x0D4
+     - EC_ERR_GEAR
+     - RW
+     - 0
+     - gears of the symbol-error source: [7:4] SH0, [11:8] SH1, [15:12] SH2 (step 2^-(SH + 8)), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
    * - 0x100
      - MSE
      - RO
@@ -1847,6 +2273,71 @@ The STATUS reset value shows restart active. Writes to an RW1C register clear
 the bits written as one. A cause or event that is set in the same cycle as it is
 cleared stays set.
 
+Software clears EVENT and ALARM_CAUSE by writing back the value it read. This
+clears exactly the bits that the read returned: a bit set at the edge that
+ends the read's decode cycle or later was not returned, is not written as one
+and stays set for the next read. Note that a counter write clears the whole
+count, including counts made after the read.
+
+APB timing
+~~~~~~~~~~
+
+We register the read data and the response at the end of the setup phase, so
+prdata and pslverr come from flops and no path runs from paddr to prdata in
+one cycle. APB holds paddr, pwrite, pwdata and pstrb stable from the setup
+phase into the access phase, so nothing is lost by deciding early.
+
+The decode cycle of a transfer is normally its setup phase (psel high, penable
+low). At the edge that ends the decode cycle the block takes:
+
+* the read value, from every register as it stands in the decode cycle;
+* the PSLVERR decision, from the address, pwrite, pwdata, pstrb and the state
+  in the decode cycle (pending requests, STATUS.SNAP_VALID, CTRL.RESTART and a
+  pending echo coefficient write).
+
+In the access phase that follows, pready is high, pslverr shows the decision,
+and prdata holds the read value (zero for a write or a refused access). An
+accepted write takes effect at the edge that ends its access phase, and a
+request (commit, capture, rollback, rmax change, AGC gain) is issued in that
+access phase. Outside the completing access phase prdata is zero and pslverr
+is low.
+
+A read therefore returns the value sampled by the edge that ends its decode
+cycle. A change made at that edge or later (an event, a count, a flag of the
+monitor or the sequencer) is not in the value read, and stays for the next
+read. Wherever this note says that software sees a value from cycle c, a read
+whose decode cycle is c or later returns it. A read whose setup phase
+immediately follows the access phase of a write (back to back) returns the
+written value.
+
+A setup phase in a cycle in which the block is in reset (see "rst_n") is not
+decoded. The first access phase after it finds no decode and gets one wait
+state: pready is low in that cycle, which becomes the decode cycle, and the
+access completes in the next cycle with pready high. The same holds for an
+access phase that has no setup phase. Every other transfer has zero wait
+states. Restart does not reset the APB slave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setup phase in cycle s
+     - decode cycle
+     - pready low in
+     - access completes in
+   * - outside reset
+     - s
+     - none
+     - s + 1
+   * - in reset (the last reset cycle at the latest)
+     - s + 1
+     - s + 1
+     - s + 2
+
+A CMD.ROLLBACK write whose decode cycle finds STATUS.SNAP_VALID set and whose
+access phase finds it clear (an internal restart in the decode cycle) is
+answered without PSLVERR and requests no rollback, as the restart drops any
+armed rollback.
+
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -1858,5 +2349,28 @@ Accesses that meet
 * A write of AGC_GAIN outside restart races the gain integrator. The written
   value wins in the cycle of the write, and the integrator continues from it.
 * A write of ALARM_CAUSE or EVENT in the cycle a bit is set leaves that bit set.
+* A read and an event that meet on one register (an EVENT or ALARM_CAUSE bit, a
+  counter, a STATUS bit or a status value) are ordered by the edge at which the
+  event changes the register. Inside the register block an EVENT or
+  ALARM_CAUSE bit is set and a counter counts at the edge that ends the cycle
+  of its event pulse. A STATUS bit or a status value (MSE, SNR, GOOD_MSE,
+  BLW_EST, AGC_GAIN, TR_STATUS) changes at the edge at which its source
+  changes. With the decode cycle d of the read:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - edge of the change
+       - the read returns
+       - afterwards
+     * - the edge that ends d - 1 or an earlier edge
+       - the new value
+       - a write back of the value read clears the bit
+     * - the edge that ends d (the setup edge), d + 1 (the access edge) or a
+         later edge
+       - the old value
+       - the bit stays set through a write back, and the count is in the next
+         read
+
 * CTRL.RESTART written to 1 while a commit or capture is pending completes it at
   once under the restart rules.

@@ -34,8 +34,10 @@ Testbench
    * - timing recovery model
      - dv/model/pk_ref_tr.svh
      - NCO with slips and the slip spacing rule, both interpolator forms under
-       the one-sided rule, Mueller-Muller detector and PI loop with the
-       decision delay of the step, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
+       the one-sided rule, the Mueller-Muller detectors on the loop value and
+       on the cursor interpolant (anchor), PI loop with the acquisition and
+       tracking gears and the decision delay of the step, the c_K and b1
+       holds while the anchor is off, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
        cursor basepoint of every symbol for the latency checker
    * - top testbench
      - dv/tb/pk_tb_top.sv, dv/tb/pk_tb_lib.svh
@@ -91,28 +93,47 @@ training lengths, echo level, loop shifts, equalizer adaptation, noise) from
 ``dv/tests/cases/link.txt``, and a plusarg of the same name in capitals
 (``+TR_KP=10``) overrides a setting for one run.
 
-Under double talk the far-end signal mostly decides the direction of each
-canceller update, so the residual echo falls with the step and convergence
-slows with it. From zero under double talk the gears take tens of thousands of
-symbols to the residual that the hand-over needs, about -30 dB of
-misadjustment at an echo 9 dB above the far end. Only ec_converge starts the
-canceller from zero. The other echo tests and the timing tests in echo
-builds load the channel's echo path into the window during restart, as
-software that keeps its echo estimate across a restart would, and adapt in
-the tracking gear.
+Under double talk the far-end signal mostly decides the sign of the raw
+residual, so the residual source levels off near -23 dB of misadjustment,
+short of the -30 dB that the hand-over needs at an echo 9 dB above the far
+end. The ec_err tests therefore program the error source switch of the
+specification (EC_ERR with STATE 2 and AFTER 16, EC_ERR_GEAR 0x0E02_CA80), so
+the canceller adapts on the symbol error from 1,024 decisions into BLIND.
+ec_converge keeps the residual source throughout and starts the far end
+after a silent lead-in. ec_converge and the ec_err tests start the canceller
+from zero. The other echo tests and the timing tests in echo builds load the
+channel's echo path into the window during restart, as software that keeps
+its echo estimate across a restart would, and adapt in the tracking gear.
 
-A fixed FFE bank equalizes only near the interpolator fraction it was
-computed for, and a frequency offset sweeps that fraction. The timing tests
-therefore start from the channel's fixed bank with FFE adaptation in TRAIN and
-tracking in DATA (``tr_adapt_cfg``). The cursor tap and the DFE stay fixed,
-because the loop needs b1 fixed as well as c_K. The loop and the adaptation
-are on from restart release, and KI is held at 31 until the sequencer reaches
-SYNC (``tr_ki_state``), so the start-up phase step does not wind the
-integrator up. The timing tests enable the three tail sections from N = 16
-(``tr_tails``), as the coefficient cases were designed. Software can also turn the loop and the adaptation on by
-sequencer state (``tr_en_state``, ``tr_adapt_state``). Every ``tr_trace`` decisions the timing
-tests print the MSE, the integrator and the sampling phase of the newest
-interpolant against the instants the fixed bank was made for.
+The misadjustment that the echo tests print and check is that of the
+coefficients against the channel's echo path (the best of three strobe
+alignments). After the switch it stays near where the residual source left
+it, because the symbol error does not see the part of the echo that the FFE
+does not pass to the slicer. The tests check it against -15 dB
+(``ec_mis_limit``). The misadjustment at the slicer, which the hand-over
+depends on, is not computed at the top level, so lock stands for it. The
+ec_err tests print it every ``ec_trace`` decisions with the MSE, the
+sequencer state and the source in force. For the drift runs the channel BFM
+lengthens the echo path by a fraction of a cycle (``set_echo_delay``), blending
+the echo of the two whole delays around it.
+
+The timing tests follow the start-up of "Start-up with timing recovery" in
+the interface specification. TR_CFG, TR_GEAR and TR_ANCHOR take the values of
+that start-up (tracking KP 10 and KI 23, acquisition KP 10 and KI 17 through
+SYNC, anchor on with S = 4) during restart, and nothing is written after the
+release. With the anchor on, c_K and b1 adapt like every other tap.
+
+Most timing tests start from the channel's fixed bank. A fixed FFE bank
+equalizes only near the interpolator fraction it was computed for, and a
+frequency offset sweeps that fraction, so the FFE and DFE adapt in TRAIN and
+track in DATA (``tr_adapt_cfg``). tr_slip_tails and tr_drift adapt every
+group. The tests enable the three tail sections from N = 16 (``tr_tails``),
+as the coefficient cases were designed. tr_cold starts from the cold start of
+the specification (``dv/tests/cases/adapt/startup_cold.txt``) with the three
+loop registers added, and reads no coefficient case. Every ``tr_trace``
+decisions the timing tests print the MSE, the integrator and the sampling
+phase of the newest interpolant against the instants the fixed bank was made
+for.
 
 The same testbench also builds without the design (``make test_model``, or
 ``make test_model_one TEST=name``). The model then drives the ports just after
@@ -233,6 +254,9 @@ per-landing run.
    * - strobe_offgrid, strobe_missing, strobe_stop_data, strobe_stop_agc, strobe_budget
      - off-grid and missing strobes, stopped strobes in AGC and in DATA,
        watchdogs, counters, alarm, lock drop and budget expiry
+   * - strobe_budget_states
+     - a SYNC budget too short for the PRBS checks, which ends in FAIL, then a
+       DATA budget without lock under auto restart, which starts again in AGC
    * - bank_restart
      - commits, captures and cursor writes while restart is held
    * - bank_rollback_cmd, bank_rollback_mse, bank_relock
@@ -255,25 +279,69 @@ per-landing run.
      - off-grid, missing and stopped transmit strobes while the canceller
        tracks, the watchdog dropping lock, strobes back on and off the grid,
        then a restart on the new transmit phase with lock held and the
-       misadjustment checked
+       misadjustment checked (the long run with the switch to the
+       symbol error)
    * - ec_reset
      - rst_n alone and restart alone in mid-traffic, with a window access and
        a transmit strobe in the first cycle after each (that restart starts
        on an odd far-end sample, so the bank and cursor move by one
        interpolant), then a restart released at an ADC strobe
+   * - ec_err_switch
+     - fixed equalizer banks, the canceller from zero and the far end talking
+       from the first symbol, the switch to the symbol error after 1,024
+       decisions of BLIND and on, lock, then freeze, an EC_ERR write of zero
+       after the switch, a cleared enable and other symbol-error gears with
+       lock watched
+   * - ec_err_cold, ec_err_cold_fast, ec_err_cold_slow (long)
+     - the cold start of the specification with the far end talking from the
+       first symbol (100,000 symbols of two-level PRBS, then data), every
+       group adapting, the canceller from zero with the switch, to lock
+       within 150,000 symbols, on 1_0_1 and on 1_1_1 at +200 and -200 ppm
+       with the timing start-up of the specification
+   * - ec_err_restart (long)
+     - after the switch and lock of ec_err_switch, two restarts of the local
+       end while the far end sends PAM-8 data, each back to lock within the
+       bound and tracked with lock watched (the far end starts a new training
+       burst at the release, and software moves the residual source to the
+       tracking gear and keeps the echo estimate)
+   * - ec_err_drift (long)
+     - after the switch and lock of ec_err_switch, the hybrid gain up by 8 %
+       and the echo delay by 4 cycles (0.1 % and 0.05 cycle a step) over
+       16,000 decisions of DATA, with lock watched
    * - tr_acquire_phase, tr_acquire_fast, tr_acquire_slow
      - acquisition to lock from a sampling phase offset and from +200 and
-       -200 ppm, with the integrator checked against the offset
+       -200 ppm, with the integrator printed (held to 20 ppm in runs of
+       30,000 decisions)
+   * - tr_settle_m200, tr_settle_m100, tr_settle_0, tr_settle_p100, tr_settle_p200
+     - acquisition from -200 to +200 ppm, each from a far-end phase drawn
+       from the seed, to lock, then the integrator within 20 ppm of the offset
+       from decision 30,000 on (long run). The short run stops at 6,000
+       decisions and prints the figures only
+   * - tr_cold_m200, tr_cold_p200
+     - a cold start at -200 and +200 ppm with every group adapting, to lock
+       within 150,000 symbols, then lock held to the end of the run
    * - tr_slip
      - slips at full ppm after lock, bit-exact, with lock held and the latency
        checked on every decision
+   * - tr_slip_tails_m200, tr_slip_tails_p200
+     - slips of advance 2 (-200 ppm) and of advance 0 (+200 ppm) after every
+       group, tails included, has adapted for 3,000 decisions past lock, with
+       lock held
    * - tr_cursor_slips
      - slips of both kinds between the cursor and the newest tap with a late
-       cursor, at -200 ppm and, after a restart, at +200 ppm, the one-sided
-       form, and a zero advance at cursor 0
+       cursor, at -200 ppm and, after a restart, at +200 ppm, with lock held
+       from 3,000 decisions after lock, the one-sided form, and a zero advance
+       at cursor 0
+   * - tr_gear_len
+     - acquisition from -100 ppm with an acquisition gear of 768 decisions
+       (TR_GEAR.LEN = 12) and the anchor at S = 2
+   * - tr_hold
+     - the anchor and the gears off with every group adapting: c_K and b1
+       keep their committed words while the taps next to the cursor adapt
    * - tr_drift
-     - a run at 200 ppm with FFE tracking, the FFE read by capture, cursor tap
-       fixed and tap centroid bounded
+     - a run at +200 ppm with every group adapting, the FFE read by capture
+       at the end of TRAIN and every 2,500 decisions, its energy centroid
+       within 0.5 tap of the value at the end of TRAIN
    * - adapt_startup
      - blind start on a benign channel from a single cursor tap committed
        during restart: AGC, two-level BLIND adaptation, PRBS synchronization,
@@ -311,6 +379,11 @@ per-landing run.
    * - tail_bq_shift
      - a biquad with a double root at 0.998 and no output, at biquad input
        shifts 0 and 15, then the gains and poles adapting at shift 15
+
+Each timing run prints a RESULT line with its figures: the decision of lock,
+the end of SYNC and the integrator there, the decision from which the
+integrator stays within 20 ppm, its range at the end, the slips and, for
+tr_drift, the centroid range.
 
 Accuracy and convergence
 ------------------------
@@ -605,6 +678,275 @@ Results of the cold runs:
   THR_LOCK_OFF = 0x4000 ch06 and ch10 dropped lock once each, and with 0x6000
   no channel drops lock.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each harness
+holds one unit, resets it once and then leaves every input free apart from the
+assumptions listed below, so restarts, strobes and requests come at any
+cycle. Yosys reads the RTL with ``read_slang``, which takes immediate
+assertions only, so the harnesses state each property as one expression. The
+same properties run in every simulation as concurrent SVA in the bound
+checkers. A proof that ends in anything but PASS fails the target, and each
+.sby file stops its engine after 270 s. The proofs run side by side, and the
+times below are from one ``make formal`` run that took 85 s in all and 107 s of
+CPU time, on the 8-core machine shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - property
+     - engine and depth
+     - size
+     - time
+   * - mon_region
+     - the poles of banks A, C and G pass the region test for the rmax in
+       force, and the rmax in force lies between 0.5 and RMAX_MAX
+       (a_bank_a_region, a_bank_c_region, a_bank_g_region, a_rmax_range in
+       pk_mon_chk)
+     - smtbmc (bitwuzla), k-induction, k = 16, unbounded
+     - poles S6F4, rmax U4F4
+     - 85 s
+   * - mon_atomic
+     - bank A changes only in the cycle after a boundary or a restart, and a
+       boundary is the last cycle of a window, 7 cycles after its pre strobe
+       with no later one (a_bank_a_at_boundary, a_bank_a_at_edge)
+     - smtbmc (yices), k-induction, k = 4, unbounded
+     - full widths
+     - 29 s
+   * - seq_live
+     - from reset, a restart or a timeout, the sequencer locks or raises a
+       timeout within 32 (B_AGC + B_BLIND + B_SYNC + B_TRAIN + B_DATA) cycles, where B are the BUDGET registers (a_lock_or_alarm in
+       pk_seq_chk)
+     - smtbmc (yices), k-induction, k = 4, unbounded, and a cover run that
+       reaches both lock and a timeout
+     - full widths, every non-zero budget
+     - 29 s, cover 22 s
+
+The region property is the test of the specification on the loop values:
+|p1|, |p2| <= rmax, |a2| < rmax^2 and |a1| rmax < rmax^2 + a2, all in integers
+with every product at its full width. It covers every way a pole set reaches
+A: a proposal that passes, is projected or is rejected, a commit, a
+rollback, an rmax change with its projected or zeroed copies, and a restart.
+Only the poles are checked, because no other word bears on stability. The
+proof also holds a set of invariants that make the induction close. They are
+proven with the rest, and they say that the results of the commit test, the
+proposal test and the projection lane belong to the set and the rmax they will
+be applied with. The induction needs 16 steps, because the projection lane
+counts a result only 13 cycles after the last bank load, and a shorter
+induction can start inside that wait with stale results.
+As a check that the proof is not vacuous, we ran it once on a copy of the RTL
+whose region test passed on equality (``<=`` for ``<`` in the biquad
+condition), and it failed with a counterexample of 11 cycles. An induction of
+14 steps fails on the lane results.
+
+For the sequencer the harness counts the cycles since the last reset, restart
+or timeout in which lock is low and the state is not FAIL, and the proof
+bounds that count. Decisions, the watchdog inputs and rollbacks are free, so
+the bound holds when every strobe stops in any state. A timeout without auto
+restart leaves the sequencer in FAIL, which ends the count.
+
+What the proofs leave out:
+
+* mon_region runs at 6-bit poles with 4 fraction bits and a 4-bit rmax
+  (0.5 to 15/16) instead of S24F22 and U22F22. The monitor and its region,
+  projection and reciprocal modules take these widths as parameters, which
+  default to the full ones, so the proof runs the same code. The full-width
+  arithmetic rests on test_mon (region edges at full and half rmax) and on
+  the region assertions in every simulation.
+* pk_regs is not in mon_region. Its refusals are assumed: S holds still from a
+  commit request until the result, no rmax write while a commit or an rmax
+  change is pending, no commit while a capture or an rmax change is pending,
+  and a written rmax lies between 0.5 and RMAX_MAX. test_regs and apb_commit
+  cover these refusals.
+* pk_adapt is not in mon_region either. It is assumed not to write P and not to
+  start a second proposal between a proposal and its boundary. pk_mon_chk
+  checks both in every simulation (a_wr_before_prop, a_prop_once).
+* mon_region proves the biquad build. Without the biquad, a1, a2 and gb are
+  zero in every bank, which always passes.
+* mon_atomic proves bank A at the port of pk_mon. That pk_ffe and pk_dfe read
+  every coefficient of a symbol inside its window is checked by their own
+  checkers and the bit-exact top-level tests, not proven.
+* seq_live cuts out pk_seq_mse, so the MSE, its valid flag and the SNR are
+  free and the bound holds whatever the MSE does. The configuration is held
+  still, every budget is non-zero (a zero budget has no limit by design), and
+  the restart register follows its next-cycle value, as pk_regs drives them.
+* seq_live ends at the first lock. After it the DATA budget stops by design,
+  and a later loss of lock is supervised by the relock count, which counts
+  decisions, and by the strobe watchdogs in pk_seq_strobe. The alarm itself is
+  the timeout event. pk_regs turns it into a sticky cause, which strobe_budget
+  and test_regs check.
+
+Coverage
+--------
+
+Every simulation build of the RTL is compiled with Verilator's line and user
+coverage (``--coverage-line --coverage-user``): the five top-level builds and
+every unit testbench. Each CI run writes its own database next to its log.
+``make coverage`` merges them with ``verilator_coverage``, writes the annotated
+RTL to ``build/coverage/annotated`` and the report to
+``build/coverage/report.txt``, which ``dv/coverage/pk_coverage.py`` reads from
+the lcov file that ``verilator_coverage --write-info`` makes. ``COVERAGE=0``
+builds without coverage, as the mutant copies do.
+
+Only files under ``rtl/`` count. ``dv/coverage/pk_coverage.vlt`` turns line
+and branch points off in the testbench, the model and the checkers, which keep
+their cover properties. We count as Verilator attaches points:
+
+* A line is a source line with a line or branch point: a statement of an
+  always block, a case item or a conditional operator. A continuous assignment
+  without a conditional operator carries none.
+* A branch is one arm of an if, with or without its else, or of a conditional
+  operator.
+
+The target fails when a run's database is missing or unreadable, when a test
+target lists no coverage data, when the lines or the branches of the RTL as a
+whole are below 90 %, when an exclusion no longer finds its line, and when a
+cover point is missed without a reason. A unit below 90 % is flagged in the
+report. Every exclusion is a row of ``dv/coverage/exclusions.txt`` with its
+reason, and a line is placed by its text, so it follows edits above it.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties in
+``dv/chk/pk_cover.sv``. Each is bound to the unit that sees its event, so unit
+and top-level runs both count. The count is the number of cycles in which the
+point held, summed over instances, builds and runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cover points
+     - condition
+   * - sequencer transitions
+     - c_idle_agc, c_agc_blind, c_blind_sync, c_sync_train, c_train_data
+     - the walk through the states
+   * -
+     - c_agc_fail to c_data_fail
+     - a budget runs out in AGC, BLIND, SYNC, TRAIN or DATA
+   * -
+     - c_agc_auto to c_data_auto
+     - the same with CTRL.AUTO_RESTART, back to IDLE
+   * -
+     - c_agc_restart to c_fail_restart
+     - restart from AGC, BLIND, SYNC, TRAIN, DATA or FAIL
+   * - alarm causes
+     - c_alarm_adc_strobe, c_alarm_tx_strobe, c_alarm_adc_wdog,
+       c_alarm_tx_wdog, c_alarm_seq_timeout, c_alarm_rollback,
+       c_alarm_rollback_limit, c_alarm_relock
+     - the event that sets each bit of ALARM_CAUSE
+   * - saturation classes
+     - c_sat_ec, c_sat_lc, c_sat_tr, c_sat_ffe, c_sat_dfe, c_sat_tail,
+       c_sat_adapt
+     - a saturation counted in CNT_SAT_EC, CNT_SAT_LC and so on
+   * - bank events at one boundary
+     - c_rmax_rollback, c_rmax_capture, c_rmax_proposal, c_rmax_snapshot,
+       c_rollback_commit, c_rollback_capture, c_rollback_proposal,
+       c_rollback_snapshot, c_commit_proposal, c_commit_snapshot,
+       c_capture_proposal, c_capture_snapshot, c_proposal_snapshot
+     - both events of a pair of the event table at one boundary. For a
+       rollback and a commit the commit is due and waits, for a rollback and
+       a snapshot C is discarded. A commit never meets an rmax change or a
+       capture, because each gets PSLVERR while the other is pending.
+   * -
+     - c_rollback_merge
+     - a rollback requested while another is armed
+   * - pole on rmax
+     - c_pole_rides_rmax
+     - in project mode, a projected proposal lands with p1 or p2 on rmax,
+       where it already was
+   * - biquad roots
+     - c_roots_merge, c_roots_split
+     - a taken proposal moves a1 and a2 from real to complex roots, and back
+   * - impulse at hand-over
+     - c_freeze_handover
+     - TRAIN passes to DATA while FREEZE holds the updates
+   * - slips at full ppm
+     - c_slip_full_positive, c_slip_full_negative
+     - a slip while the loop integrator (TR_STATUS) is beyond +180 or -180 ppm,
+       which sets the sign of the slip
+   * - APB during a rollback
+     - c_write_in_rollback, c_commit_in_rollback
+     - an APB write, and a CMD.COMMIT, while a rollback is pending
+   * - first cycle after each reset
+     - c_access_after_rst_n, c_adc_after_rst_n
+     - an APB access phase and an ADC strobe in the first cycle after rst_n
+   * -
+     - c_access_after_restart, c_adc_after_restart, c_tx_after_restart,
+       c_window_after_restart
+     - an APB transfer, an ADC strobe, a transmit strobe and an echo window
+       access in the first cycle after CTRL.RESTART clears. The transfer can
+       only be in its setup phase there, because the write that clears
+       RESTART has its access phase in the last restart cycle.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+We ran every CI test with coverage on the tree of commit c7a35a4, before the
+bank split of the monitor and the register changes of the same day were
+merged. The database of tr_cursor_slips on 1_1_1 is missing, because that
+known failure ran into its 600 s time-out under load before the time-out
+wrote its database (which it now does), and test_regs ran on the later
+register block, so the figures of pk_regs.v mix two versions of that file.
+``make coverage`` gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - adapt
+     - 522 of 522 (100 %)
+     - 161 of 162 (99.4 %)
+   * - dfe
+     - 273 of 273 (100 %)
+     - 107 of 108 (99.1 %)
+   * - ec
+     - 270 of 270 (100 %)
+     - 95 of 96 (99.0 %)
+   * - ffe
+     - 124 of 124 (100 %)
+     - 44 of 44 (100 %)
+   * - lc
+     - 123 of 123 (100 %)
+     - 54 of 54 (100 %)
+   * - mon
+     - 336 of 336 (100 %)
+     - 103 of 106 (97.2 %)
+   * - regs
+     - 347 of 347 (100 %)
+     - 43 of 44 (97.7 %)
+   * - seq
+     - 315 of 315 (100 %)
+     - 90 of 92 (97.8 %)
+   * - tr
+     - 535 of 535 (100 %)
+     - 112 of 112 (100 %)
+   * - top (pk_dfe_top, pk_rst_sync)
+     - 5 of 5 (100 %)
+     - 2 of 2 (100 %)
+   * - RTL
+     - 2,850 of 2,850 (100 %)
+     - 811 of 820 (98.9 %)
+
+All 64 cover points were hit, so no miss needed a reason and no line or
+branch is excluded. The branches left open are listed in the known issues.
+Two cover points were missed in an earlier run and got a test of their own:
+a SYNC budget running out (c_sync_fail) and a DATA budget running out under
+auto restart (c_data_auto), both in strobe_budget_states.
+
+Coverage makes the builds and runs slower. A build of the monitor testbench
+took 77.2 s of CPU without coverage and 81.4 s with it, the adaptation
+testbench 53.5 s and 52.5 s. The top-level build 0_0_1 took 166 s of CPU
+without coverage on an idle machine and 193 s with it on a loaded one, so the
+15 % there is an upper bound. main_clean took 3.68 s and 4.00 s of CPU, run
+side by side. ``make coverage`` itself merges the 76 databases and writes its
+report in about 3 s.
+
 Mutants
 -------
 
@@ -671,5 +1013,4 @@ cycle counts far more than one that checks every transaction.
 Not run yet
 -----------
 
-* Coverage and the SymbiYosys proofs.
 * Most of the long runs of ``make test_top_long`` (see the known issues).
