@@ -345,6 +345,84 @@ the end of SYNC and the integrator there, the decision from which the
 integrator stays within 20 ppm, its range at the end, the slips and, for
 tr_drift, the centroid range.
 
+Timing recovery runs
+~~~~~~~~~~~~~~~~~~~~
+
+We ran the timing tests on the RTL of the loop gears and the anchor, before
+the latest echo canceller and monitor changes were merged. Every decision of
+every run below was bit-exact against the reference model, and every latency
+was 48 + 16 K cycles. Decisions are counted from restart release, and the
+integrator is read as the far end's offset in ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run (build, seed)
+     - lock at decision
+     - integrator at the end of SYNC
+     - integrator at the end of the run
+     - verdict
+   * - tr_acquire_slow (0_1_1, 83), -200 ppm
+     - 404
+     - -144.3 ppm
+     - -160.6 to -149.1 ppm over decisions 2,000 to 3,000
+     - pass
+   * - tr_acquire_slow (1_1_1, 92), -200 ppm
+     - 409
+     - -119.3 ppm
+     - -143.2 to -130.2 ppm over decisions 2,000 to 3,000
+     - pass
+   * - tr_acquire_fast (0_1_1, 82), +200 ppm
+     - 1,202
+     - 340.5 ppm
+     - 301.3 to 314.4 ppm over decisions 2,000 to 3,000
+     - pass
+   * - tr_acquire_phase (0_1_1, 81), 0 ppm, phase 0.45
+     - 1,515
+     - 43.4 ppm
+     - 30.2 to 37.5 ppm over decisions 2,000 to 3,000
+     - pass
+   * - tr_settle_m100 (0_1_1, 101), -100 ppm, phase 0.633
+     - 1,035
+     - -17.9 ppm
+     - -59.7 to -48.1 ppm over decisions 4,000 to 6,000
+     - pass
+   * - tr_gear_len (1_1_1, 98), -100 ppm, phase 0.7
+     - 1,604
+     - 107.4 ppm
+     - -193.3 to -178.0 ppm over decisions 2,000 to 3,000
+     - pass
+   * - tr_cold_m200 (0_1_1, 211, ``+LEN=20``), phase 1.381
+     - 68,110
+     - -322.0 ppm
+     - -211.8 to -190.5 ppm over the 40,000 decisions after lock
+     - pass, no lock drop, 49 slips
+   * - tr_cold_p200 (0_1_1, 212, ``+LEN=20``), phase 1.091
+     - 68,110
+     - 144.2 ppm
+     - 195.5 to 223.3 ppm over the 40,000 decisions after lock
+     - pass, no lock drop, 58 slips
+
+The short runs end long before the integrator settles. With a warm start
+BLIND and SYNC last about 290 decisions, so the acquisition gear ends early,
+and the tracking gear (time constant 2^13 decisions) then moves the
+integrator by a few ppm per thousand decisions. Their integrator is therefore
+printed and not held to the tolerance. tr_gear_len, whose anchor gain is four
+times the start-up value, shows the wind-up that the specification describes
+for S = 2.
+
+The slip runs held lock and latency throughout: tr_slip_tails_m200 (0_1_1,
+seed 103) with 5 slips, tr_slip_tails_p200 (1_1_1, seed 104) with 6, tr_slip
+(1_1_1, seed 93). tr_drift kept the FFE centroid between 9.137 and 9.156 taps
+on 0_1_1 (seed 86) and between 9.133 and 9.156 taps on 1_1_1 (seed 95), from a
+value of 9.156 at the end of TRAIN, over 10,000 decisions with 5 and 9 slips,
+while c_K adapted. tr_hold (1_1_1, seed 97) kept c_K and b1 at their committed
+words with the anchor off.
+
+tr_cursor_slips (0_1_1, seed 85) failed on its own lock checks, bit-exact
+throughout (see the known issues). It ran before the lock watch was moved to
+3,000 decisions after lock.
+
 Accuracy and convergence
 ------------------------
 
@@ -779,4 +857,9 @@ Not run yet
 -----------
 
 * Coverage.
-* Most of the long runs of ``make test_top_long`` (see the known issues).
+* Most of the long runs of ``make test_top_long`` (see the known issues). Of
+  the timing runs only tr_cold_m200 and tr_cold_p200 on 0_1_1 ran to their
+  verdict. The five tr_settle runs, which hold the integrator to 20 ppm from
+  decision 30,000 on, have not been run long.
+* Accuracy of the timing builds at +200 and -200 ppm against the float64
+  timing model.
