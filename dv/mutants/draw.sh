@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draws mutant lines for one unit and appends rows to mutants.tsv.
-# Usage: dv/mutants/draw.sh UNIT TEST_TARGET N_CONTROL N_DATA FILE...
+# Usage: [SINCE=REV] dv/mutants/draw.sh UNIT TEST_TARGET N_CONTROL N_DATA FILE...
+# With SINCE, only lines added or changed since that revision are drawn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 

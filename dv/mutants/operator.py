@@ -1,5 +1,7 @@
 """Fixed operator list for mutants: lists the lines a kind applies to, or mutates one line."""
+import os
 import re
+import subprocess
 import sys
 
 CONTROL = [
@@ -52,11 +54,26 @@ def mutate(kind, text):
     return None
 
 
+def changed_lines(path, since):
+    """Lines of path added or changed since a revision, from git's hunk headers."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ [^+]*\+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 if __name__ == "__main__":
     if sys.argv[1] == "--candidates":
         kind = sys.argv[2]
+        since = os.environ.get("SINCE")
         for path in sys.argv[3:]:
+            keep = changed_lines(path, since) if since else None
             for number, line in enumerate(open(path).read().split("\n"), 1):
+                if keep is not None and number not in keep:
+                    continue
                 if mutate(kind, line) is not None:
                     print(f"{path}:{number}:{line}")
     else:
