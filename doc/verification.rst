@@ -661,8 +661,13 @@ Results of the cold runs:
   above 1 LU between symbols 85,000 and 92,000, so the RTL met a burst of
   decision errors that the float model did not. The cold start therefore
   sets THR_LOCK_OFF to 0x6000.
-* ``make convergence`` with THR_LOCK_OFF = 0x6000 has not been run to its
-  end, so the target is not shown yet.
+* ``make convergence``, second run, with THR_LOCK_OFF = 0x6000: the same lock
+  symbol and SNR, bit-exact, no drop at symbol 88,618, but one lock drop
+  after symbol 100,361, so the run failed again. The target of no lock drop
+  from the first lock to symbol 200,000 is missed in RTL, while the float
+  model holds lock. The RTL meets bursts of decision errors that lift the
+  256-decision MSE above 0.375 LU^2 at an average of about 0.12 LU^2, so the
+  remaining gap to the warm start is what the lock rule cannot absorb.
 * test_convergence_cold_short: lock on symbol 6,808 (6,816 after reset)
   against 6,731 for the float model, no lock drop, bit-exact, passed.
 * ``make accuracy_cold`` was run on ch00 to ch03 only, with
