@@ -666,8 +666,8 @@ Results of the cold runs:
   after symbol 100,361, so the run failed again. The target of no lock drop
   from the first lock to symbol 200,000 is missed in RTL, while the float
   model holds lock. The RTL meets bursts of decision errors that lift the
-  256-decision MSE above 0.375 LU^2 at an average of about 0.12 LU^2, so the
-  remaining gap to the warm start is what the lock rule cannot absorb.
+  256-decision MSE above 0.375 LU^2 at an average of about 0.12 LU^2. Why
+  the RTL meets them and the float model does not has not been analysed.
 * test_convergence_cold_short: lock on symbol 6,808 (6,816 after reset)
   against 6,731 for the float model, no lock drop, bit-exact, passed.
 * ``make accuracy_cold`` was run on ch00 to ch03 only, with
