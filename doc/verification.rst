@@ -387,6 +387,16 @@ integrator is read as the far end's offset in ppm.
      - -17.9 ppm
      - -59.7 to -48.1 ppm over decisions 4,000 to 6,000
      - pass
+   * - tr_settle_p100 (0_1_1, 102), +100 ppm, phase 1.752
+     - 475
+     - 17.5 ppm
+     - 50.1 to 57.7 ppm over decisions 4,000 to 6,000
+     - pass
+   * - tr_acquire_fast (1_1_1, 91), +200 ppm
+     - 1,328
+     - 356.9 ppm
+     - 312.9 to 327.9 ppm over decisions 2,000 to 3,000
+     - pass
    * - tr_gear_len (1_1_1, 98), -100 ppm, phase 0.7
      - 1,604
      - 107.4 ppm
@@ -416,7 +426,9 @@ seed 103) with 5 slips, tr_slip_tails_p200 (1_1_1, seed 104) with 6, tr_slip
 (1_1_1, seed 93). tr_drift kept the FFE centroid between 9.137 and 9.156 taps
 on 0_1_1 (seed 86) and between 9.133 and 9.156 taps on 1_1_1 (seed 95), from a
 value of 9.156 at the end of TRAIN, over 10,000 decisions with 5 and 9 slips,
-while c_K adapted. tr_hold (1_1_1, seed 97) kept c_K and b1 at their committed
+while c_K adapted. A longer tr_drift on 0_1_1 (seed 186, ``+LEN=20
++TR_DRIFT_ROUNDS=1``, 50,754 decisions and 22 slips) kept it between 9.094
+and 9.156 taps. tr_hold (1_1_1, seed 97) kept c_K and b1 at their committed
 words with the anchor off.
 
 tr_cursor_slips (0_1_1, seed 85) failed on its own lock checks, bit-exact
