@@ -431,9 +431,11 @@ while c_K adapted. A longer tr_drift on 0_1_1 (seed 186, ``+LEN=20
 and 9.156 taps. tr_hold (1_1_1, seed 97) kept c_K and b1 at their committed
 words with the anchor off.
 
-tr_cursor_slips (0_1_1, seed 85) failed on its own lock checks, bit-exact
-throughout (see the known issues). It ran before the lock watch was moved to
-3,000 decisions after lock.
+On the merged tree, tr_acquire_slow (0_1_1, seed 83) gave the same figures
+and tr_hold (0_1_1, seed 97) passed. tr_cursor_slips (0_1_1, seed 85) held
+lock through the slips of both signs at cursor 24, from 3,000 decisions after
+lock, and failed at cursor 0, where the link stayed in BLIND and SYNC for
+6,000 decisions (see the known issues). It was bit-exact throughout.
 
 Accuracy and convergence
 ------------------------
