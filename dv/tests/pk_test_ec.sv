@@ -674,10 +674,10 @@ task automatic test_ec_err_cold(input real ppm);
   release_restart(acc_ctrl);
   ec_wait_lock(budget, "cold start", took);
   ec_check_switch();
-  ec_watch_lock = 1;
   wait_decisions(500);
-  ec_watch_lock = 0;
   ec_check_misadjustment("after the cold start");
+  $display("[tb] decision %0d: lock %0d, MSE %.3f", model.n_dec, model.lock,
+           real'(model.mse) / 65536.0);
   if (TR != 0) tr_check_integrator(ppm, 20.0);
   read_monitors();
   ec_read_all();
