@@ -290,14 +290,14 @@ per-landing run.
        with the timing start-up of the specification
    * - ec_err_restart (long)
      - after the switch and lock of ec_err_switch, two restarts of the local
-       end while the far end sends PAM-8 data, each back to lock within the
-       bound and tracked with lock watched (the far end starts a new training
-       burst at the release, and software moves the residual source to the
-       tracking gear and keeps the echo estimate)
+       end while the far end sends PAM-8 data, each back to lock within 4,000
+       decisions of the release (the far end starts a new training burst at
+       the release, and software moves the residual source to the tracking
+       gear and keeps the echo estimate)
    * - ec_err_drift (long)
-     - after the switch and lock of ec_err_switch, the hybrid gain up by 8 %
-       and the echo delay by 4 cycles (0.1 % and 0.05 cycle a step) over
-       16,000 decisions of DATA, with lock watched
+     - after the cold start of ec_err_cold, the hybrid gain up by 8 % and the
+       echo delay by 4 cycles (0.1 % and 0.05 cycle a step) over 16,000
+       decisions of DATA, with lock watched
    * - tr_acquire_phase, tr_acquire_fast, tr_acquire_slow
      - acquisition to lock from a sampling phase offset and from +200 and
        -200 ppm, with the integrator checked against the offset

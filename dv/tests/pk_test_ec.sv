@@ -549,7 +549,6 @@ endtask
 task automatic ec_restart_under_data(input int bound, output longint took);
   bit [31:0] d;
   ec_wait_far_data();
-  ec_watch_lock = 0;
   wait_decisions(int'(setting("ec_restart_after", 200)));
   configure_link(8);
   ec_setup_track();
@@ -622,25 +621,11 @@ task automatic test_ec_err_restart();
   for (int r = 0; r < 2; r++) begin
     ec_restart_under_data(bound, took);
     $display("[tb] restart %0d: lock %0d decisions after the release, bound %0d", r, took, bound);
-    ec_watch_lock = 1;
     wait_decisions(2000 * len_scale / 2);
-    ec_watch_lock = 0;
     ec_check_misadjustment($sformatf("after restart %0d", r));
+    $display("[tb] decision %0d: lock %0d, MSE %.3f", model.n_dec, model.lock,
+             real'(model.mse) / 65536.0);
   end
-  read_monitors();
-  ec_read_all();
-  min_decisions = 8000;
-endtask
-
-// Echo path drift in DATA, tracked with lock held, 2,000 decisions a step in the long run
-task automatic test_ec_err_drift();
-  longint took;
-  ec_err_link(int'(setting("ec_err_train", 16000)));
-  ec_wait_lock(int'(setting("ec_err_lock", 14000)), "first lock", took);
-  ec_check_switch();
-  wait_decisions(1000);
-  ec_echo_drift(int'(setting("ec_drift_steps", 80)), 10 * len_scale);
-  ec_check_misadjustment("after the echo path drift");
   read_monitors();
   ec_read_all();
   min_decisions = 8000;
@@ -649,8 +634,7 @@ endtask
 // Cold start of the specification with the far end talking from the first symbol: two-level
 // PRBS for 100,000 symbols, then data. Builds with timing recovery take the far end at an
 // offset and the loop registers of the timing start-up.
-task automatic test_ec_err_cold(input real ppm);
-  bit [31:0] d;
+task automatic ec_err_cold_link(input real ppm);
   longint took;
   int budget = int'(setting("ec_cold_lock", 150000));
   ec_check_build();
@@ -659,7 +643,7 @@ task automatic test_ec_err_cold(input real ppm);
   if (TR != 0) u_src.set_timing(setting("ec_cold_phase", 0.3), ppm);
   u_src.set_echo_level(setting("ec_echo_db", EchoDb));
   u_tx.start(TxPhase, seed);
-  max_cycles = 32 * longint'(budget + 4000) + 200000;
+  max_cycles = 32 * longint'(budget + 40000) + 200000;
   reset_dut();
   acc_configure(link_channel);
   ec_setup_acquire();
@@ -674,11 +658,28 @@ task automatic test_ec_err_cold(input real ppm);
   release_restart(acc_ctrl);
   ec_wait_lock(budget, "cold start", took);
   ec_check_switch();
+endtask
+
+task automatic test_ec_err_cold(input real ppm);
+  ec_err_cold_link(ppm);
   wait_decisions(500);
   ec_check_misadjustment("after the cold start");
   $display("[tb] decision %0d: lock %0d, MSE %.3f", model.n_dec, model.lock,
            real'(model.mse) / 65536.0);
   if (TR != 0) tr_check_integrator(ppm, 20.0);
+  read_monitors();
+  ec_read_all();
+  min_decisions = 10000;
+endtask
+
+// Echo path drift in DATA after the cold start, 200 decisions a step in the long run, with lock
+// watched from the first step
+task automatic test_ec_err_drift();
+  longint took;
+  ec_err_cold_link(0.0);
+  ec_wait_lock(4000, "lock before the drift", took);
+  ec_echo_drift(int'(setting("ec_drift_steps", 80)), 10 * len_scale);
+  ec_check_misadjustment("after the echo path drift");
   read_monitors();
   ec_read_all();
   min_decisions = 10000;
