@@ -452,10 +452,6 @@ localparam bit [31:0] TrCfgStart = 32'h0001_170A;
 localparam bit [31:0] TrGearStart = 32'h0001_110A;
 localparam bit [31:0] TrAnchorStart = 32'h0001_0004;
 
-function automatic bit [31:0] ec_err_word(input int state, input int after);
-  return (32'(after & 255) << 8) | 32'(state & 7);
-endfunction
-
 task automatic ec_setup_error_source();
   wr(R_EC_ERR, 32'(longint'(setting("ec_err", EcErrStart))));
   wr(R_EC_ERR_GEAR, 32'(longint'(setting("ec_err_gear", EcErrGearStart))));
