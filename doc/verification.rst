@@ -779,8 +779,40 @@ five builds and every test target, and killed all forty mutants:
 The counts are those the testbenches print, so a unit test that checks every
 cycle counts far more than one that checks every transaction.
 
+The echo runs with the symbol-error source were run on their own, with the
+seeds of ``dv/mk/top.mk``. Every decision, soft value, error and echo
+coefficient read matched the model, and the latency was 48 + 16 K cycles on
+every decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ec_err_cold, 1_0_1 (``make test_top_long``)
+     - passed; switch at decision 3,071, lock 69,904 decisions after the
+       release; coefficient misadjustment -16.6 dB at decision 5,000 and
+       -17.4 dB from decision 10,000 to lock; MSE 0.016 to 0.022 in TRAIN
+       from decision 15,000
+   * - ec_err_switch, 1_0_1 (``make test``), with the drift and the restart
+       that are now in the long runs
+     - switch at decision 1,055 and lock at decision 8,784, then lock lost
+       within 200 decisions (MSE 0.19 to 0.39 in DATA); coefficient
+       misadjustment -8.4 dB at the switch and -13.9 dB from decision 8,000;
+       after a restart under PAM-8 data, lock again 1,446 decisions after the
+       release; 18,158 decisions bit-exact
+   * - ec_converge, 1_1_1 (``make test``)
+     - passed, with the residual source
+   * - ec_err_switch, 1_1_1, loop off at MU0 = 0x9A (h_k = 1) with the far
+       end at 0.4 sample
+     - bit-exact through the switch and the symbol-error updates (see the
+       report of the run for its end)
+
 Not run yet
 -----------
 
 * Coverage.
 * Most of the long runs of ``make test_top_long`` (see the known issues).
+* ec_err_cold_fast and ec_err_cold_slow (1_1_1), ec_err_restart, ec_err_drift
+  and the long ec_tx_faults with the symbol-error source. The timing cold
+  runs also wait for the loop gears and the anchor in the reference model.
