@@ -34,8 +34,10 @@ Testbench
    * - timing recovery model
      - dv/model/pk_ref_tr.svh
      - NCO with slips and the slip spacing rule, both interpolator forms under
-       the one-sided rule, Mueller-Muller detector and PI loop with the
-       decision delay of the step, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
+       the one-sided rule, the Mueller-Muller detectors on the loop value and
+       on the cursor interpolant (anchor), PI loop with the acquisition and
+       tracking gears and the decision delay of the step, the c_K and b1
+       holds while the anchor is off, CNT_SLIP, CNT_SAT_TR and TR_STATUS, the
        cursor basepoint of every symbol for the latency checker
    * - top testbench
      - dv/tb/pk_tb_top.sv, dv/tb/pk_tb_lib.svh
@@ -115,18 +117,23 @@ sequencer state and the source in force. For the drift runs the channel BFM
 lengthens the echo path by a fraction of a cycle (``set_echo_delay``), blending
 the echo of the two whole delays around it.
 
-A fixed FFE bank equalizes only near the interpolator fraction it was
-computed for, and a frequency offset sweeps that fraction. The timing tests
-therefore start from the channel's fixed bank with FFE adaptation in TRAIN and
-tracking in DATA (``tr_adapt_cfg``). The cursor tap and the DFE stay fixed,
-because the loop needs b1 fixed as well as c_K. The loop and the adaptation
-are on from restart release, and KI is held at 31 until the sequencer reaches
-SYNC (``tr_ki_state``), so the start-up phase step does not wind the
-integrator up. The timing tests enable the three tail sections from N = 16
-(``tr_tails``), as the coefficient cases were designed. Software can also turn the loop and the adaptation on by
-sequencer state (``tr_en_state``, ``tr_adapt_state``). Every ``tr_trace`` decisions the timing
-tests print the MSE, the integrator and the sampling phase of the newest
-interpolant against the instants the fixed bank was made for.
+The timing tests follow the start-up of "Start-up with timing recovery" in
+the interface specification. TR_CFG, TR_GEAR and TR_ANCHOR take the values of
+that start-up (tracking KP 10 and KI 23, acquisition KP 10 and KI 17 through
+SYNC, anchor on with S = 4) during restart, and nothing is written after the
+release. With the anchor on, c_K and b1 adapt like every other tap.
+
+Most timing tests start from the channel's fixed bank. A fixed FFE bank
+equalizes only near the interpolator fraction it was computed for, and a
+frequency offset sweeps that fraction, so the FFE and DFE adapt in TRAIN and
+track in DATA (``tr_adapt_cfg``). tr_slip_tails and tr_drift adapt every
+group. The tests enable the three tail sections from N = 16 (``tr_tails``),
+as the coefficient cases were designed. tr_cold starts from the cold start of
+the specification (``dv/tests/cases/adapt/startup_cold.txt``) with the three
+loop registers added, and reads no coefficient case. Every ``tr_trace``
+decisions the timing tests print the MSE, the integrator and the sampling
+phase of the newest interpolant against the instants the fixed bank was made
+for.
 
 The same testbench also builds without the design (``make test_model``, or
 ``make test_model_one TEST=name``). The model then drives the ports just after
@@ -247,6 +254,9 @@ per-landing run.
    * - strobe_offgrid, strobe_missing, strobe_stop_data, strobe_stop_agc, strobe_budget
      - off-grid and missing strobes, stopped strobes in AGC and in DATA,
        watchdogs, counters, alarm, lock drop and budget expiry
+   * - strobe_budget_states
+     - a SYNC budget too short for the PRBS checks, which ends in FAIL, then a
+       DATA budget without lock under auto restart, which starts again in AGC
    * - bank_restart
      - commits, captures and cursor writes while restart is held
    * - bank_rollback_cmd, bank_rollback_mse, bank_relock
@@ -300,17 +310,38 @@ per-landing run.
        decisions of DATA, with lock watched
    * - tr_acquire_phase, tr_acquire_fast, tr_acquire_slow
      - acquisition to lock from a sampling phase offset and from +200 and
-       -200 ppm, with the integrator checked against the offset
+       -200 ppm, with the integrator printed (held to 20 ppm in runs of
+       30,000 decisions)
+   * - tr_settle_m200, tr_settle_m100, tr_settle_0, tr_settle_p100, tr_settle_p200
+     - acquisition from -200 to +200 ppm, each from a far-end phase drawn
+       from the seed, to lock, then the integrator within 20 ppm of the offset
+       from decision 30,000 on (long run). The short run stops at 6,000
+       decisions and prints the figures only
+   * - tr_cold_m200, tr_cold_p200
+     - a cold start at -200 and +200 ppm with every group adapting, to lock
+       within 150,000 symbols, then lock held to the end of the run
    * - tr_slip
      - slips at full ppm after lock, bit-exact, with lock held and the latency
        checked on every decision
+   * - tr_slip_tails_m200, tr_slip_tails_p200
+     - slips of advance 2 (-200 ppm) and of advance 0 (+200 ppm) after every
+       group, tails included, has adapted for 3,000 decisions past lock, with
+       lock held
    * - tr_cursor_slips
      - slips of both kinds between the cursor and the newest tap with a late
-       cursor, at -200 ppm and, after a restart, at +200 ppm, the one-sided
-       form, and a zero advance at cursor 0
+       cursor, at -200 ppm and, after a restart, at +200 ppm, with lock held
+       from 3,000 decisions after lock, the one-sided form, and a zero advance
+       at cursor 0
+   * - tr_gear_len
+     - acquisition from -100 ppm with an acquisition gear of 768 decisions
+       (TR_GEAR.LEN = 12) and the anchor at S = 2
+   * - tr_hold
+     - the anchor and the gears off with every group adapting: c_K and b1
+       keep their committed words while the taps next to the cursor adapt
    * - tr_drift
-     - a run at 200 ppm with FFE tracking, the FFE read by capture, cursor tap
-       fixed and tap centroid bounded
+     - a run at +200 ppm with every group adapting, the FFE read by capture
+       at the end of TRAIN and every 2,500 decisions, its energy centroid
+       within 0.5 tap of the value at the end of TRAIN
    * - adapt_startup
      - blind start on a benign channel from a single cursor tap committed
        during restart: AGC, two-level BLIND adaptation, PRBS synchronization,
@@ -348,6 +379,11 @@ per-landing run.
    * - tail_bq_shift
      - a biquad with a double root at 0.998 and no output, at biquad input
        shifts 0 and 15, then the gains and poles adapting at shift 15
+
+Each timing run prints a RESULT line with its figures: the decision of lock,
+the end of SYNC and the integrator there, the decision from which the
+integrator stays within 20 ppm, its range at the end, the slips and, for
+tr_drift, the centroid range.
 
 Accuracy and convergence
 ------------------------
@@ -402,15 +438,13 @@ noise for a given seed, echo off, phase 0, no ppm offset). The SNR is
 ``make accuracy`` and ``make accuracy_cold`` print a table of RTL SNR, float
 SNR, their difference and the verdict per channel, and name every miss.
 ``make convergence`` prints the lock symbol, every lock drop and the SNR of the
-window beside the float model's. ``make float_tables`` rewrites the tables and
-both start-up files, and ``make float_tables_cold`` only the cold start-up
-file and the cold tables.
+window beside the float model's. ``make float_tables`` rewrites the warm
+tables, the convergence table and both start-up files, and
+``make float_tables_cold`` the cold start-up file and every cold table.
 
 In the last run of ``make accuracy`` all 40 channels were within 0.5 dB of the
 float model (the largest difference 0.12 dB, on ch08) and every run was
-bit-exact. ``make convergence`` locked on symbol 75,161 after restart release
-(75,169 after reset) against 76,060 for the float model, with 21.19 dB over
-symbols 90,000 to 100,000 (float model 20.94 dB).
+bit-exact. The results of the cold runs are under "Cold start" below.
 
 Before the adaptation engine reached the RTL we ran these tests with the
 bit-exact model alone driving the ports. Its SNR was within 0.1 dB of the
@@ -558,7 +592,8 @@ specification is 0.375, 0.75 and 0.375.
 A second, independent problem was the lock rule. With MSE_CFG.SHIFT = 6 even
 the warm start at this noise drops lock 12 times by symbol 200,000 in the
 float model, on bursts of DFE decision errors. With SHIFT = 8 neither start
-drops lock.
+drops lock in the float model. The rows of the table below all release lock
+at THR_LOCK_OFF = 0x4000.
 
 .. list-table::
    :header-rows: 1
@@ -616,6 +651,33 @@ The cold start still ends about 1 dB below the warm start on ch33 at symbol
 200,000, and below it on the other channels of the set (see the results
 below). The remaining excess is in the same small-eigenvalue directions.
 
+Results of the cold runs:
+
+* ``make convergence``, first run, with THR_LOCK_OFF = 0x4000: lock on symbol
+  75,694 after restart release (75,702 after reset) against 75,714 for the
+  float model, bit-exact, 22.45 dB over symbols 190,000 to 200,000 (float
+  model 22.54 dB), and one lock drop, after symbol 88,618, so the run failed.
+  After its lock the float model's M stayed below 0.172 and it made no error
+  above 1 LU between symbols 85,000 and 92,000, so the RTL met a burst of
+  decision errors that the float model did not. The cold start therefore
+  sets THR_LOCK_OFF to 0x6000.
+* ``make convergence`` with THR_LOCK_OFF = 0x6000 has not been run to its
+  end, so the target is not shown yet.
+* test_convergence_cold_short: lock on symbol 6,808 (6,816 after reset)
+  against 6,731 for the float model, no lock drop, bit-exact, passed.
+* ``make accuracy_cold`` was run on ch00 to ch03 only, with
+  THR_LOCK_OFF = 0x4000, which does not change the SNR of a run without a
+  lock drop. All four were bit-exact, locked on symbols 69,325, 68,881,
+  68,881 and 69,304, did not drop lock, and were within 0.05 dB of the float
+  model (26.75, 27.82, 29.38 and 30.90 dB against 26.80, 27.81, 29.35 and
+  30.90 dB). The other 36 channels were not run, so the target is not shown.
+* In the float model the cold start locks on all 40 channels at the
+  reference noise, the last on ch12 at symbol 94,158. Its SNR over symbols
+  120,000 to 130,000 lies 0.09 to 2.34 dB (median 1.33 dB) below the warm
+  accuracy table, except on ch32, where it is 0.74 dB above. With
+  THR_LOCK_OFF = 0x4000 ch06 and ch10 dropped lock once each, and with 0x6000
+  no channel drops lock.
+
 Formal proofs
 -------------
 
@@ -627,8 +689,8 @@ assertions only, so the harnesses state each property as one expression. The
 same properties run in every simulation as concurrent SVA in the bound
 checkers. A proof that ends in anything but PASS fails the target, and each
 .sby file stops its engine after 270 s. The proofs run side by side, and the
-times below are from one ``make formal`` run that took 147 s in all, with the
-machine shared with other builds.
+times below are from one ``make formal`` run that took 85 s in all and 107 s of
+CPU time, on the 8-core machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -645,14 +707,14 @@ machine shared with other builds.
        pk_mon_chk)
      - smtbmc (bitwuzla), k-induction, k = 16, unbounded
      - poles S6F4, rmax U4F4
-     - 147 s
+     - 85 s
    * - mon_atomic
      - bank A changes only in the cycle after a boundary or a restart, and a
        boundary is the last cycle of a window, 7 cycles after its pre strobe
        with no later one (a_bank_a_at_boundary, a_bank_a_at_edge)
      - smtbmc (yices), k-induction, k = 4, unbounded
      - full widths
-     - 53 s
+     - 29 s
    * - seq_live
      - from reset, a restart or a timeout, the sequencer locks or raises a
        timeout within 32 (B_AGC + B_BLIND + B_SYNC + B_TRAIN + B_DATA) cycles, where B are the BUDGET registers (a_lock_or_alarm in
@@ -660,7 +722,7 @@ machine shared with other builds.
      - smtbmc (yices), k-induction, k = 4, unbounded, and a cover run that
        reaches both lock and a timeout
      - full widths, every non-zero budget
-     - 53 s, cover 37 s
+     - 29 s, cover 22 s
 
 The region property is the test of the specification on the loop values:
 |p1|, |p2| <= rmax, |a2| < rmax^2 and |a1| rmax < rmax^2 + a2, all in integers
@@ -715,6 +777,175 @@ What the proofs leave out:
   decisions, and by the strobe watchdogs in pk_seq_strobe. The alarm itself is
   the timeout event. pk_regs turns it into a sticky cause, which strobe_budget
   and test_regs check.
+
+Coverage
+--------
+
+Every simulation build of the RTL is compiled with Verilator's line and user
+coverage (``--coverage-line --coverage-user``): the five top-level builds and
+every unit testbench. Each CI run writes its own database next to its log.
+``make coverage`` merges them with ``verilator_coverage``, writes the annotated
+RTL to ``build/coverage/annotated`` and the report to
+``build/coverage/report.txt``, which ``dv/coverage/pk_coverage.py`` reads from
+the lcov file that ``verilator_coverage --write-info`` makes. ``COVERAGE=0``
+builds without coverage, as the mutant copies do.
+
+Only files under ``rtl/`` count. ``dv/coverage/pk_coverage.vlt`` turns line
+and branch points off in the testbench, the model and the checkers, which keep
+their cover properties. We count as Verilator attaches points:
+
+* A line is a source line with a line or branch point: a statement of an
+  always block, a case item or a conditional operator. A continuous assignment
+  without a conditional operator carries none.
+* A branch is one arm of an if, with or without its else, or of a conditional
+  operator.
+
+The target fails when a run's database is missing or unreadable, when a test
+target lists no coverage data, when the lines or the branches of the RTL as a
+whole are below 90 %, when an exclusion no longer finds its line, and when a
+cover point is missed without a reason. A unit below 90 % is flagged in the
+report. Every exclusion is a row of ``dv/coverage/exclusions.txt`` with its
+reason, and a line is placed by its text, so it follows edits above it.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties in
+``dv/chk/pk_cover.sv``. Each is bound to the unit that sees its event, so unit
+and top-level runs both count. The count is the number of cycles in which the
+point held, summed over instances, builds and runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cover points
+     - condition
+   * - sequencer transitions
+     - c_idle_agc, c_agc_blind, c_blind_sync, c_sync_train, c_train_data
+     - the walk through the states
+   * -
+     - c_agc_fail to c_data_fail
+     - a budget runs out in AGC, BLIND, SYNC, TRAIN or DATA
+   * -
+     - c_agc_auto to c_data_auto
+     - the same with CTRL.AUTO_RESTART, back to IDLE
+   * -
+     - c_agc_restart to c_fail_restart
+     - restart from AGC, BLIND, SYNC, TRAIN, DATA or FAIL
+   * - alarm causes
+     - c_alarm_adc_strobe, c_alarm_tx_strobe, c_alarm_adc_wdog,
+       c_alarm_tx_wdog, c_alarm_seq_timeout, c_alarm_rollback,
+       c_alarm_rollback_limit, c_alarm_relock
+     - the event that sets each bit of ALARM_CAUSE
+   * - saturation classes
+     - c_sat_ec, c_sat_lc, c_sat_tr, c_sat_ffe, c_sat_dfe, c_sat_tail,
+       c_sat_adapt
+     - a saturation counted in CNT_SAT_EC, CNT_SAT_LC and so on
+   * - bank events at one boundary
+     - c_rmax_rollback, c_rmax_capture, c_rmax_proposal, c_rmax_snapshot,
+       c_rollback_commit, c_rollback_capture, c_rollback_proposal,
+       c_rollback_snapshot, c_commit_proposal, c_commit_snapshot,
+       c_capture_proposal, c_capture_snapshot, c_proposal_snapshot
+     - both events of a pair of the event table at one boundary. For a
+       rollback and a commit the commit is due and waits, for a rollback and
+       a snapshot C is discarded. A commit never meets an rmax change or a
+       capture, because each gets PSLVERR while the other is pending.
+   * -
+     - c_rollback_merge
+     - a rollback requested while another is armed
+   * - pole on rmax
+     - c_pole_rides_rmax
+     - in project mode, a projected proposal lands with p1 or p2 on rmax,
+       where it already was
+   * - biquad roots
+     - c_roots_merge, c_roots_split
+     - a taken proposal moves a1 and a2 from real to complex roots, and back
+   * - impulse at hand-over
+     - c_freeze_handover
+     - TRAIN passes to DATA while FREEZE holds the updates
+   * - slips at full ppm
+     - c_slip_full_positive, c_slip_full_negative
+     - a slip while the loop integrator (TR_STATUS) is beyond +180 or -180 ppm,
+       which sets the sign of the slip
+   * - APB during a rollback
+     - c_write_in_rollback, c_commit_in_rollback
+     - an APB write, and a CMD.COMMIT, while a rollback is pending
+   * - first cycle after each reset
+     - c_access_after_rst_n, c_adc_after_rst_n
+     - an APB access phase and an ADC strobe in the first cycle after rst_n
+   * -
+     - c_access_after_restart, c_adc_after_restart, c_tx_after_restart,
+       c_window_after_restart
+     - an APB transfer, an ADC strobe, a transmit strobe and an echo window
+       access in the first cycle after CTRL.RESTART clears. The transfer can
+       only be in its setup phase there, because the write that clears
+       RESTART has its access phase in the last restart cycle.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+We ran every CI test with coverage on the tree of commit c7a35a4, before the
+bank split of the monitor and the register changes of the same day were
+merged. The database of tr_cursor_slips on 1_1_1 is missing, because that
+known failure ran into its 600 s time-out under load before the time-out
+wrote its database (which it now does), and test_regs ran on the later
+register block, so the figures of pk_regs.v mix two versions of that file.
+``make coverage`` gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - adapt
+     - 522 of 522 (100 %)
+     - 161 of 162 (99.4 %)
+   * - dfe
+     - 273 of 273 (100 %)
+     - 107 of 108 (99.1 %)
+   * - ec
+     - 270 of 270 (100 %)
+     - 95 of 96 (99.0 %)
+   * - ffe
+     - 124 of 124 (100 %)
+     - 44 of 44 (100 %)
+   * - lc
+     - 123 of 123 (100 %)
+     - 54 of 54 (100 %)
+   * - mon
+     - 336 of 336 (100 %)
+     - 103 of 106 (97.2 %)
+   * - regs
+     - 347 of 347 (100 %)
+     - 43 of 44 (97.7 %)
+   * - seq
+     - 315 of 315 (100 %)
+     - 90 of 92 (97.8 %)
+   * - tr
+     - 535 of 535 (100 %)
+     - 112 of 112 (100 %)
+   * - top (pk_dfe_top, pk_rst_sync)
+     - 5 of 5 (100 %)
+     - 2 of 2 (100 %)
+   * - RTL
+     - 2,850 of 2,850 (100 %)
+     - 811 of 820 (98.9 %)
+
+All 64 cover points were hit, so no miss needed a reason and no line or
+branch is excluded. The branches left open are listed in the known issues.
+Two cover points were missed in an earlier run and got a test of their own:
+a SYNC budget running out (c_sync_fail) and a DATA budget running out under
+auto restart (c_data_auto), both in strobe_budget_states.
+
+Coverage makes the builds and runs slower. A build of the monitor testbench
+took 77.2 s of CPU without coverage and 81.4 s with it, the adaptation
+testbench 53.5 s and 52.5 s. The top-level build 0_0_1 took 166 s of CPU
+without coverage on an idle machine and 193 s with it on a loaded one, so the
+15 % there is an upper bound. main_clean took 3.68 s and 4.00 s of CPU, run
+side by side. ``make coverage`` itself merges the 76 databases and writes its
+report in about 3 s.
 
 Mutants
 -------
@@ -811,7 +1042,6 @@ every decision.
 Not run yet
 -----------
 
-* Coverage.
 * Most of the long runs of ``make test_top_long`` (see the known issues).
 * ec_err_cold_fast and ec_err_cold_slow (1_1_1), ec_err_restart, ec_err_drift
   and the long ec_tx_faults with the symbol-error source. The timing cold

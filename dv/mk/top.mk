@@ -5,9 +5,9 @@ TOP_RTL_ARGS = $(if $(wildcard rtl/pk_dfe.f),-f rtl/pk_dfe.f,$(wildcard rtl/*.v)
 TOP_RTL_DEPS = $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh)
 TOP_CHK := $(wildcard dv/chk/*.sv)
 TOP_TB := dv/model/pk_ref_pkg.sv dv/tb/pk_apb_bfm.sv dv/tb/pk_tx_bfm.sv dv/tb/pk_channel_bfm.sv \
-	dv/tb/pk_tb_top.sv
+	dv/tb/pk_tb_top.sv dv/tb/pk_tb_coverage.cpp
 TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/model/*.svh) dv/tb/pk_tb_lib.svh $(wildcard dv/tests/*.sv) \
-	dv/mk/top.mk
+	dv/mk/top.mk $(COV_DEPS)
 TOP_JOBS ?= 2
 VERILATE_LOCK ?= $(TOP_BUILD)/verilate.lock
 VERILATE_SLOTS ?= 2
@@ -17,7 +17,7 @@ TOP_BIG_CPP_KB ?= 4000
 TOP_VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	-j $(TOP_JOBS) --output-split 10000 --output-split-cfuncs 1000 \
 	+incdir+rtl/include +incdir+dv/tb +incdir+dv/tests +incdir+dv/model \
-	--x-assign unique --x-initial unique --top-module pk_tb_top
+	--x-assign unique --x-initial unique --top-module pk_tb_top $(COV_VFLAGS)
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7 +verilator+error+limit+1000
 
 # Builds are named EC_ENABLE_TR_ENABLE_BIQUAD_ENABLE, and those with the longest runs start first
@@ -32,7 +32,7 @@ TOP_TESTS := \
 	apb_read_events:0_0_1:37 \
 	reset_hard:0_0_1:41 reset_soft:0_0_1:42 reset_apb_edges:0_0_1:43 reset_test_mode:0_0_1:44 \
 	strobe_offgrid:0_0_1:51 strobe_missing:0_0_1:52 strobe_stop_data:0_0_1:53 \
-	strobe_stop_agc:0_0_1:54 strobe_budget:0_0_1:55 \
+	strobe_stop_agc:0_0_1:54 strobe_budget:0_0_1:55 strobe_budget_states:0_0_1:56 \
 	bank_restart:0_0_1:61 bank_rollback_cmd:0_0_1:62 bank_rollback_mse:0_0_1:63 \
 	bank_relock:0_0_1:64 bank_rmax:0_0_1:65 \
 	main_clean:0_0_0:15 cursor_masks:0_0_0:22 apb_regs:0_0_0:35 apb_errors:0_0_0:36 \
@@ -43,7 +43,9 @@ TOP_TESTS := \
 	tr_acquire_phase:0_1_1:81 tr_acquire_fast:0_1_1:82 tr_acquire_slow:0_1_1:83 \
 	tr_slip:0_1_1:84 tr_cursor_slips:0_1_1:85 tr_drift:0_1_1:86 apb_regs:0_1_1:87 \
 	tr_acquire_fast:1_1_1:91 tr_acquire_slow:1_1_1:92 tr_slip:1_1_1:93 tr_cursor_slips:1_1_1:94 \
-	tr_drift:1_1_1:95 ec_converge:1_1_1:96
+	tr_drift:1_1_1:95 ec_converge:1_1_1:96 \
+	tr_settle_m100:0_1_1:101 tr_settle_p100:0_1_1:102 tr_slip_tails_m200:0_1_1:103 \
+	tr_slip_tails_p200:1_1_1:104
 
 # Tail sections, adaptation and proposals
 TOP_TESTS += \
@@ -60,7 +62,12 @@ TOP_LONG_TESTS := \
 	ec_err_restart:1_0_1:274 ec_err_drift:1_0_1:275 \
 	tr_acquire_fast:0_1_1:182 tr_acquire_slow:0_1_1:183 tr_slip:0_1_1:184 \
 	tr_cursor_slips:0_1_1:185 tr_drift:0_1_1:186 \
-	tr_acquire_fast:1_1_1:191 tr_acquire_slow:1_1_1:192 tr_slip:1_1_1:193 tr_drift:1_1_1:195
+	tr_acquire_fast:1_1_1:191 tr_acquire_slow:1_1_1:192 tr_slip:1_1_1:193 tr_drift:1_1_1:195 \
+	tr_settle_m200:0_1_1:201 tr_settle_m100:0_1_1:202 tr_settle_0:0_1_1:203 \
+	tr_settle_p100:0_1_1:204 tr_settle_p200:0_1_1:205 \
+	tr_cold_m200:0_1_1:211 tr_cold_p200:0_1_1:212 tr_cold_m200:1_1_1:213 tr_cold_p200:1_1_1:214 \
+	tr_slip_tails_m200:0_1_1:221 tr_slip_tails_p200:0_1_1:222 tr_slip_tails_m200:1_1_1:223 \
+	tr_slip_tails_p200:1_1_1:224 tr_cursor_slips:1_1_1:194
 TOP_LONG_ARGS := +LEN=20
 
 CONFIG ?= 0_0_1
@@ -130,7 +137,9 @@ top_field = $(word $(2),$(subst :, ,$(1)))
 define top_case
 $(TOP_BUILD)/res/$(1).$(2)$(4).res: $(call top_bin,$(2)) $(wildcard dv/tests/cases/*/*)
 	@mkdir -p $(TOP_BUILD)/res $(TOP_BUILD)/logs; log=$(TOP_BUILD)/logs/$(1).$(2)$(4).log; \
+	rm -f $(TOP_BUILD)/logs/$(1).$(2)$(4).dat; \
 	if timeout $(5) $(call top_bin,$(2)) +TEST=$(1) +SEED=$(3) $(TOP_RUN_FLAGS) $(6) $(TOP_ARGS) \
+	     $(call cov_file,$(TOP_BUILD)/logs/$(1).$(2)$(4).dat) \
 	     > $$$$log 2>&1 && grep -q "^PASS $(1)" $$$$log; then \
 	  echo "PASS $(1).$(2)" > $$@; \
 	else \
@@ -143,6 +152,9 @@ $(foreach t,$(TOP_TESTS),$(eval $(call top_case,$(call top_field,$(t),1),$(call 
 $(foreach t,$(TOP_LONG_TESTS),$(eval $(call top_case,$(call top_field,$(t),1),$(call top_field,$(t),2),$(call top_field,$(t),3),.long,7200,$(TOP_LONG_ARGS))))
 
 top_results = $(foreach t,$(1),$(TOP_BUILD)/res/$(call top_field,$(t),1).$(call top_field,$(t),2)$(2).res)
+
+COV_RUNS += $(call top_results,$(TOP_TESTS))
+COV_DATA += $(foreach t,$(TOP_TESTS),$(TOP_BUILD)/logs/$(call top_field,$(t),1).$(call top_field,$(t),2).dat)
 
 # top_summary: result files; a failure outside TOP_XFAIL fails the target
 define top_summary
@@ -166,7 +178,7 @@ test_top_long: $(call top_results,$(TOP_LONG_TESTS),.long)
 test_top_one: $(call top_bin,$(CONFIG))
 	@mkdir -p $(TOP_BUILD)/logs; log=$(TOP_BUILD)/logs/$(TEST).$(CONFIG).log; \
 	if $(call top_bin,$(CONFIG)) +TEST=$(TEST) +SEED=$(SEED) $(TOP_RUN_FLAGS) $(TOP_ARGS) \
-	     > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
+	     $(call cov_file,$(TOP_BUILD)/logs/$(TEST).$(CONFIG).dat) > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
 	  tail -3 $$log; echo "1 passed, 0 failed"; \
 	else \
 	  tail -40 $$log; echo "0 passed, 1 failed"; exit 1; \
@@ -190,7 +202,7 @@ $(MODEL_BUILD)/b%/Vpk_tb_top: $(TOP_TB_DEPS)
 model_one: $(MODEL_BUILD)/b$(CONFIG)/Vpk_tb_top
 	@mkdir -p $(MODEL_BUILD)/logs; log=$(MODEL_BUILD)/logs/$(TEST).$(CONFIG).log; \
 	if $(MODEL_BUILD)/b$(CONFIG)/Vpk_tb_top +TEST=$(TEST) +SEED=$(SEED) $(TOP_RUN_FLAGS) \
-	     $(TOP_ARGS) > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
+	     $(TOP_ARGS) $(call cov_file,$(MODEL_BUILD)/logs/$(TEST).$(CONFIG).dat) > $$log 2>&1 && grep -q "^PASS $(TEST)" $$log; then \
 	  tail -4 $$log; echo "1 passed, 0 failed"; \
 	else \
 	  tail -40 $$log; echo "0 passed, 1 failed"; exit 1; \

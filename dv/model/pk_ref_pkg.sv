@@ -1105,7 +1105,7 @@ package pk_ref_pkg;
       soft_v = sat(rnd(z, 8), 12);
       err = sat(rnd(e, 8), 12);
       d_ring[s.k%32] = dlev;
-      if (tr_enable != 0) tr_decision(s, z, dlev);
+      if (tr_enable != 0) tr_decision(s, z, dlev, st);
       if (ec_enable != 0) ec_decision(s, err, st);
 
       adapt_symbol(s, err, st);
