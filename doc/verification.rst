@@ -1011,9 +1011,11 @@ The counts are those the testbenches print, so a unit test that checks every
 cycle counts far more than one that checks every transaction.
 
 The echo runs with the symbol-error source were run on their own, with the
-seeds of ``dv/mk/top.mk``. Every decision, soft value, error and echo
-coefficient read matched the model, and the latency was 48 + 16 K cycles on
-every decision.
+seeds of ``dv/mk/top.mk``, on the canceller that formed F_0(i) and F_1(i) in
+the cycle before the next transmit symbol. They have not been repeated since
+the canceller forms them in the cycle after symbol i enters. Every decision,
+soft value, error and echo coefficient read matched the model, and the
+latency was 48 + 16 K cycles on every decision.
 
 .. list-table::
    :header-rows: 1
@@ -1035,14 +1037,14 @@ every decision.
    * - ec_converge, 1_1_1 (``make test``)
      - passed, with the residual source
    * - ec_err_switch, 1_1_1, loop off at MU0 = 0x9A (h_k = 1) with the far
-       end at 0.4 sample
-     - bit-exact through the switch and the symbol-error updates (see the
-       report of the run for its end)
+       end at 0.4 sample (``+EC_TR_CFG=2583691264 +EC_TR_PHASE=0.4``)
+     - 14,861 decisions and 25,888 symbol-error updates bit-exact; failed on
+       its own lock check, because the fixed bank does not open the eye at
+       that sampling phase and the link stays in BLIND
 
 Not run yet
 -----------
 
 * Most of the long runs of ``make test_top_long`` (see the known issues).
 * ec_err_cold_fast and ec_err_cold_slow (1_1_1), ec_err_restart, ec_err_drift
-  and the long ec_tx_faults with the symbol-error source. The timing cold
-  runs also wait for the loop gears and the anchor in the reference model.
+  and the long ec_tx_faults with the symbol-error source.

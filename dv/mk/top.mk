@@ -128,8 +128,7 @@ top_build: $(foreach c,$(TOP_CONFIGS),$(call top_bin,$(c)))
 # in TOP_XFAIL is a known failure: it runs and is reported, and does not fail
 # test_top (see the known issues).
 TOP_XFAIL := \
-	tr_acquire_slow.0_1_1 tr_cursor_slips.0_1_1 tr_acquire_slow.1_1_1 tr_cursor_slips.1_1_1 \
-	ec_err_cold_fast.1_1_1 ec_err_cold_slow.1_1_1
+	tr_acquire_slow.0_1_1 tr_cursor_slips.0_1_1 tr_acquire_slow.1_1_1 tr_cursor_slips.1_1_1
 
 top_field = $(word $(2),$(subst :, ,$(1)))
 

@@ -191,10 +191,10 @@
 
     // FILTERED LEVELS
     // Called at the start of a cycle, so bank A and the mask are the values standing in it.
-    // Symbol i takes them in the cycle before the grid point of symbol i + 1.
+    // Symbol i takes them in the cycle after its strobe or grid point, in which it enters.
     function void ec_filter_levels();
       longint i = tx_count - 1;
-      if (!tx_grid_valid || cyc != tx_next_grid - 1 || i < ec_f_count) return;
+      if (i < 0 || i < ec_f_count || cyc != tx_cycle_ring[i%TX_RING] + 1) return;
       for (int par = 0; par < 2; par++) begin
         longint f = 0;
         for (int l = 0; l < 16; l++) begin
