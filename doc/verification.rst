@@ -1011,36 +1011,43 @@ The counts are those the testbenches print, so a unit test that checks every
 cycle counts far more than one that checks every transaction.
 
 The echo runs with the symbol-error source were run on their own, with the
-seeds of ``dv/mk/top.mk``, on the canceller that formed F_0(i) and F_1(i) in
-the cycle before the next transmit symbol. They have not been repeated since
-the canceller forms them in the cycle after symbol i enters. Every decision,
-soft value, error and echo coefficient read matched the model, and the
-latency was 48 + 16 K cycles on every decision.
+seeds of ``dv/mk/top.mk``. Every decision, soft value, error and echo
+coefficient read matched the model, and the latency was 48 + 16 K cycles on
+every decision. Only ec_err_switch, ec_converge, ec_window, ec_tx_faults and
+ec_reset ran on the current canceller. The other runs were made on the
+canceller that formed F_0(i) and F_1(i) in the cycle before the next transmit
+symbol, and have not been repeated.
 
 .. list-table::
    :header-rows: 1
 
    * - run
      - result
-   * - ec_err_cold, 1_0_1 (``make test_top_long``)
+   * - ec_err_switch, 1_0_1 (``make test``)
+     - passed in 112 s; switch at decision 1,055, lock at decision 8,784,
+       locked with an MSE of 0.120 at decision 9,537; coefficient
+       misadjustment -8.4 dB at the switch and -13.9 dB from decision 8,000;
+       9,645 decisions
+   * - ec_err_cold, 1_0_1 (``make test_top_long``), earlier canceller
      - passed; switch at decision 3,071, lock 69,904 decisions after the
        release; coefficient misadjustment -16.6 dB at decision 5,000 and
        -17.4 dB from decision 10,000 to lock; MSE 0.016 to 0.022 in TRAIN
-       from decision 15,000
-   * - ec_err_switch, 1_0_1 (``make test``), with the drift and the restart
-       that are now in the long runs
-     - switch at decision 1,055 and lock at decision 8,784, then lock lost
-       within 200 decisions (MSE 0.19 to 0.39 in DATA); coefficient
-       misadjustment -8.4 dB at the switch and -13.9 dB from decision 8,000;
-       after a restart under PAM-8 data, lock again 1,446 decisions after the
-       release; 18,158 decisions bit-exact
-   * - ec_converge, 1_1_1 (``make test``)
-     - passed, with the residual source
-   * - ec_err_switch, 1_1_1, loop off at MU0 = 0x9A (h_k = 1) with the far
-       end at 0.4 sample (``+EC_TR_CFG=2583691264 +EC_TR_PHASE=0.4``)
-     - 14,861 decisions and 25,888 symbol-error updates bit-exact; failed on
-       its own lock check, because the fixed bank does not open the eye at
-       that sampling phase and the link stays in BLIND
+       from decision 15,000; 70,512 decisions
+   * - ec_err_switch with the drift and the restart that are now in the long
+       runs, 1_0_1, earlier canceller
+     - lock lost within 200 decisions of the first lock and not regained by
+       decision 16,000 (MSE 0.19 to 0.39 in DATA); after a restart under
+       PAM-8 data, lock again 1,446 decisions after the release; 18,158
+       decisions
+   * - ec_err_switch, 1_1_1, loop off at MU0 = 0x9A (h_k = 1) and at 0x66
+       (h_k = 0), far end at 0.4 sample (``+EC_TR_CFG`` and
+       ``+EC_TR_PHASE``), earlier canceller
+     - 14,861 decisions and 25,888 symbol-error updates each; both failed on
+       their own lock check, because the fixed bank does not open the eye at
+       that sampling phase and the link stays in BLIND or SYNC
+   * - ec_converge (1_0_1 and 1_1_1), ec_window, ec_tx_faults, ec_reset
+       (1_0_1)
+     - passed (1_1_1 on the earlier canceller)
 
 Not run yet
 -----------
