@@ -1174,7 +1174,8 @@ TR_CFG.EN set, the integrator I and the step correction update as
 with the new I in the second line, KP and KI the shifts of the gear of symbol
 k (see "Loop gears" below) and I_MAX = 1717987 (400 ppm of a sample per
 interpolant, twice the line's tolerance). The clamps are symmetric. With EN
-clear, I is kept and delta = I. An update in which either clamp changes its
+clear, I is kept and delta = I. A held or gated symbol (see "Hold and error
+gate" below) updates with theta_k = 0, so I is kept and delta = I. An update in which either clamp changes its
 value counts once in CNT_SAT_TR. A late sampling phase gives a negative
 theta and shortens the step.
 
@@ -1199,6 +1200,37 @@ interpolator. A slip never moves the latency, because tap j of symbol k is
 interpolant n_k - j by number and the schedule is anchored to the cursor
 basepoint.
 
+Hold and error gate
+^^^^^^^^^^^^^^^^^^^
+
+On a long line the eye stays closed through BLIND, and at +/-200 ppm it opens
+only in TRAIN. Until then the detector output is mostly noise from wrong
+decisions and residual ISI, and a loop that follows it drives the integrator to
+the I_MAX clamp and the cursor phase off the line's pulse. The loop therefore
+waits until the MSE shows an open eye, and then skips the symbols whose
+decisions are probably wrong.
+
+* Hold. With TR_ANCHOR.HOLD = H not zero, every symbol before the release is
+  held. The release is the first symbol k for which M < 2^H, M being the MSE
+  estimator of the sequencer (U24F16) as it stands in the dec_strobe cycle of
+  symbol k, which is M after decision k - 1 (or the value a rollback reloaded).
+  With H = 0 the release is the first symbol after reset or restart. The
+  release is decided for every symbol whatever TR_CFG.EN is, and it is never
+  undone before restart.
+* Error gate. With TR_ANCHOR.GATE = G not zero, symbol k is gated when
+  |z_k - D(k) * 2^16| > G * 2^8, with z_k in its S24F16 units and G a U12F8
+  magnitude in LU. With G = 0 no symbol is gated.
+
+Held and gated symbols still advance the detector history (z, D and r), so the
+first update after a hold or a gated symbol uses the values of the symbol just
+before it. Both decisions use only the values of symbol k and M, and they are
+taken in the same cycle as the detectors, so the timing of the update does not
+change. HOLD and GATE are taken like the other loop fields (see "Loop").
+
+The threshold is a power of two, so the compare needs no adder. We use
+H = 18 (4.0 LU^2) and G = 0x080 (0.5 LU, a quarter of the PAM-8 level
+spacing), see "Start-up with timing recovery".
+
 Loop gears
 ^^^^^^^^^^
 
@@ -1211,8 +1243,12 @@ which
 
 * TR_GEAR.LEN = 0 and the sequencer state in the dec_strobe cycle of symbol k
   is TRAIN, DATA or FAIL, or
-* TR_GEAR.LEN is not zero and c_k >= 64 * LEN, where c_k is the number of
-  dec_strobes since reset or restart before that of symbol k.
+* TR_GEAR.LEN is not zero, symbol k is not before the release (see "Hold and
+  error gate") and c_k >= 64 * LEN, where c_k is the number of dec_strobes
+  from that of the release up to but not including that of symbol k.
+
+With TR_ANCHOR.HOLD = 0 the release is the first symbol, so c_k counts the
+dec_strobes since reset or restart.
 
 The update of symbol k itself already uses the tracking gear. The state in the
 dec_strobe cycle of symbol k is the state after decision k - 1, the one that
@@ -1271,8 +1307,9 @@ Start-up with timing recovery
 
 A cold start of a build with TR_ENABLE = 1 programs the registers of the cold
 start (see "Start-up" in "Adaptation") and the three below, during restart.
-Nothing is written after restart is released, and no tap is held. The FFE
-starts from its single cursor tap and the DFE from zero.
+The FFE therefore starts from the cold-start bank (0.375, 0.75 and 0.375 at
+taps K - 1, K and K + 1) and the DFE from zero. Nothing is written after
+restart is released, and no tap is held.
 
 .. list-table::
    :header-rows: 1
@@ -1281,83 +1318,178 @@ starts from its single cursor tap and the DFE from zero.
      - value
      - setting
    * - TR_CFG
-     - 0x0001_170A
-     - tracking KP 10, KI 23, loop on, MU0 0
+     - 0x0001_190C
+     - tracking KP 12, KI 25, loop on, MU0 0
    * - TR_GEAR
-     - 0x0001_110A
-     - acquisition KP 10, KI 17, gears on, acquisition through SYNC
+     - 0x0401_130A
+     - acquisition KP 10, KI 19, gears on, 4,096 decisions from the release
    * - TR_ANCHOR
-     - 0x0001_0004
-     - anchor on, S = 4
+     - 0x0801_1204
+     - anchor on, S = 4, HOLD 18 (4.0 LU^2), GATE 0x080 (0.5 LU)
 
-The integrator takes up the offset in BLIND and SYNC, while the FFE opens the
-eye, and the tracking gear then settles it. In AGC the single cursor tap leaves
-the eye closed on a long line and the detector carries little information. The
-float64 timing model (make float_timing) runs this start-up on ch04
-from a far-end phase of 0.45 sample, with AGC for 2,048 decisions, BLIND and
-SYNC for 6,000, TRAIN for 20,000 and DATA after that, and every tap, gain and
-pole adapting from the cold start. It leaves out the transformer high-pass and
-the echo.
+The loop is held until the MSE falls below 4.0 LU^2. On ch04 that happens in
+BLIND, about 600 decisions after AGC, and on the long lines in BLIND at 0 ppm
+or early in TRAIN at +/-200 ppm. The acquisition gear then takes up the
+offset for 4,096 decisions, and the tracking gear holds it. The error gate
+keeps decisions that are probably wrong out of both paths, which matters in
+DATA, where a wrong PAM-8 decision turns the detector output around.
+
+The float64 timing model (make float_timing) runs this start-up from a
+far-end phase of 0.45 sample, with AGC for 2,048 decisions, BLIND and SYNC for
+6,000, TRAIN for 65,536 and DATA after that, 100,000 decisions in all. Every
+tap, gain and pole adapts from the cold-start bank, with the FFE and DFE gear
+tables of the cold start. The tail steps are normalised by the running power
+of each section. The model leaves out the transformer high-pass and the echo.
+Each line runs near the noise level of the convergence requirement, the input
+SNR at which the model with the loop off reaches about 24 dB. With the loop off
+at 0 ppm the MSE over the last 1,000 decisions is 0.054 on ch04 at 26 dB and
+0.062 to 0.075 on ch17, ch22 and ch33 at 33 dB (25.9 to 24.5 dB).
 
 .. list-table::
    :header-rows: 1
 
-   * - offset (ppm)
-     - integrator at the end of SYNC (ppm)
+   * - line, input SNR
+     - offset (ppm)
+     - release (decision)
      - within 20 ppm from decision
-     - integrator over the last 10,000 decisions (ppm)
+     - integrator over decisions 50,000 to 100,000 (ppm)
+     - MSE at the end of TRAIN
      - MSE over the last 10,000 decisions
      - span of the cursor phase after TRAIN (symbol)
-   * - -200
-     - -308.8
-     - 25,821
-     - -210.0 to -191.8
-     - 0.029
-     - 0.156
-   * - -100
-     - -78.7
-     - 9,785
-     - -109.1 to -90.7
-     - 0.018
-     - 0.155
-   * - 0
-     - 19.2
-     - 8,283
-     - -1.4 to 1.6
-     - 0.016
-     - 0.031
-   * - +100
-     - -27.5
-     - 24,566
-     - 90.8 to 109.7
-     - 0.019
-     - 0.158
-   * - +200
-     - 225.9
-     - 13,267
-     - 192.1 to 211.5
-     - 0.028
-     - 0.157
+   * - ch04, 26 dB
+     - -200
+     - 2,663
+     - 17,453
+     - -206.6 to -194.6
+     - 0.081
+     - 0.090
+     - 0.073
+   * - ch04, 26 dB
+     - 0
+     - 2,654
+     - 6,677
+     - -2.4 to 1.3
+     - 0.086
+     - 0.066
+     - 0.022
+   * - ch04, 26 dB
+     - +200
+     - 2,543
+     - 19,946
+     - 193.9 to 206.6
+     - 0.082
+     - 0.095
+     - 0.084
+   * - ch17, 33 dB
+     - -200
+     - 9,072
+     - never
+     - 392.5 to 400.0
+     - 36.3
+     - 0.335
+     - 16.1
+   * - ch17, 33 dB
+     - 0
+     - 5,103
+     - never
+     - 384.3 to 400.0
+     - 35.5
+     - 0.337
+     - 10.3
+   * - ch17, 33 dB
+     - +200
+     - 8,988
+     - 13,015
+     - 190.9 to 201.1
+     - 0.181
+     - 0.111
+     - 0.030
+   * - ch22, 33 dB
+     - -200
+     - 9,262
+     - never
+     - 394.8 to 400.0
+     - 35.1
+     - 0.331
+     - 16.2
+   * - ch22, 33 dB
+     - 0
+     - 5,092
+     - never
+     - 389.6 to 400.0
+     - 35.2
+     - 0.338
+     - 10.7
+   * - ch22, 33 dB
+     - +200
+     - 5,125
+     - never
+     - 316.6 to 400.0
+     - 36.6
+     - 0.412
+     - 3.58
+   * - ch33, 33 dB
+     - -200
+     - 9,262
+     - never
+     - 392.2 to 400.0
+     - 35.1
+     - 0.329
+     - 15.9
+   * - ch33, 33 dB
+     - 0
+     - 5,126
+     - never
+     - 389.3 to 400.0
+     - 35.2
+     - 0.332
+     - 10.9
+   * - ch33, 33 dB
+     - +200
+     - 9,016
+     - 13,099
+     - 190.6 to 201.4
+     - 0.180
+     - 0.112
+     - 0.032
 
-The integrator settles to within 20 ppm of the far end's offset, and we use
-that tolerance for the tests. The anchor leaves no standing frequency error,
-because a frequency error needs a phase error that grows, and rho_k opposes
-it. What remains is detector noise integrated with a weight of 2^-23, which
-spread the integrator by at most 10 ppm around the offset over the last 10,000
-decisions of every run. Settling takes up to about 26,000 decisions, so a test
-of the integrator runs at least 30,000 decisions from release. At the end of
-SYNC the integrator is still up to 130 ppm off, while the cursor phase is
-already held, because the proportional path and the anchor carry the
-difference.
+On ch04 the settling and the spread improve on the former loop settings
+(acquisition KP 10, KI 17 through SYNC, tracking KP 10, KI 23, no hold and no
+gate), which took up to 95,546 decisions to come within 20 ppm at 26 dB and
+spread the integrator by up to 26 ppm over the second half. The MSE over the
+last 10,000 decisions is lower at +/-200 ppm (0.090 and 0.095 against 0.096
+and 0.098) and higher at 0 ppm (0.066 against 0.056).
 
-A long run at +200 ppm over 300,000 symbols (126 slips) on ch04 kept the
-cursor phase within a span of 0.157 symbol and the FFE centroid (sum of j c_j^2
-over sum of c_j^2) between 8.057 and 8.137 taps from the end of TRAIN on, with
-the integrator between 191.1 and 212.9 ppm and a worst MSE of 0.028 over 10,000
-symbols. The same run without the anchor drifted by 18 symbols, its centroid
-reached 10.445 taps, the integrator hit the I_MAX clamp and the MSE rose to
-0.354. A top-level run with everything adapting must keep the FFE centroid
-within 0.5 tap of its value at the end of TRAIN.
+The integrator of ch04 settles within 20 ppm of the far end's offset by
+decision 20,000 at every offset and then stays within 7 ppm of it. We keep
+20 ppm as the tolerance of the tests, at the noise level above, and a test of
+the integrator runs at least 30,000 decisions after the release.
+
+The long lines are not solved. At 0 ppm the hold releases in BLIND, about
+5,100 decisions after restart, while the MSE is still near 3 LU^2, and at
+-200 ppm it releases early in TRAIN. In both cases the integrator runs to the
+I_MAX clamp within about 3,000 decisions, the cursor phase walks off by more
+than a symbol, TRAIN loses its reference alignment and the MSE rises to about
+35 LU^2. At -200 ppm the integrator runs towards +400 ppm, against the offset,
+in every setting we tried, with and without the anchor, and we have not found
+the cause. Only +200 ppm settles on these lines.
+
+The best figures we found for the long lines come with HOLD = 16 (1.0 LU^2)
+and an acquisition gear of KP 12 and KI 21. ch17, ch22 and ch33 at 0 ppm then
+swing to about -200 ppm near decision 20,000 and return to within 8 ppm by
+decision 60,000, and +200 ppm settles, but -200 ppm still runs to the clamp
+and ch04 at +200 ppm, released only in TRAIN, runs to the clamp as well. The
+shipped HOLD of 18 keeps ch04 right, because its eye opens in BLIND only
+while the loop follows the offset.
+
+The anchor leaves no standing frequency error, because a frequency error needs
+a phase error that grows, and rho_k opposes it. A top-level run with
+everything adapting must keep the FFE centroid (sum of j c_j^2 over sum of
+c_j^2) within 0.5 tap of its value at the end of TRAIN. A long run on ch04 at
++200 ppm and 26 dB over 300,000 symbols (120 slips) kept the cursor phase
+between -2.867 and -2.760 symbol and the centroid between 8.588 and 8.748
+taps from the end of TRAIN on, with the integrator between 194.3 and
+205.4 ppm and a worst MSE of 0.097 over 10,000 symbols.
 
 The former start-up held the integrator (TR_CFG.KI = 31) until SYNC, so only
 the proportional path followed the offset, with a standing detector output of
@@ -1367,18 +1499,11 @@ of the offset and on the other side for the other sign. The equalizer does
 not work equally well on both sides of an asymmetric long-line pulse, so the
 MSE, the lock time and the progress of the integrator differed with the sign.
 On 0_1_1 the link locked at decision 451 at -200 ppm and at about decision
-1,300 at +200 ppm (tr_acquire_slow and tr_acquire_fast), and the integrator,
-which starts at SYNC, had reached -40 ppm and 203 ppm. In the float64 model of
-that start-up on ch04 the cursor phase settled 0.2 symbol apart for -200 and
-+200 ppm and the MSE at the end was 0.116 against 0.055. The loop arithmetic
+1,300 at +200 ppm (tr_acquire_slow and tr_acquire_fast). The loop arithmetic
 is not the cause. Its rounding toward minus infinity biases I by at most half
 an LSB per update (about 10^-4 ppm), both clamps are symmetric and are not
 reached, and the two slip paths lose at most one step of phase, only within 64
-interpolants of a slip. The integrator now runs from release, and the anchor
-ties the phase to the line instead of to the equalizer, so the phase sits at
-the same place for both signs. In the table above the cursor phase after TRAIN
-spans -2.882 to -2.726 symbol at -200 ppm and -2.889 to -2.732 symbol at +200
-ppm, measured from the far end's symbol instants.
+interpolants of a slip.
 
 
 FFE
@@ -2200,12 +2325,12 @@ ignore writes. No register clears on read, and a read changes no state.
      - TR_GEAR
      - RW
      - 0
-     - [4:0] KP, [12:8] KI (acquisition shifts), [16] EN (acquisition gear on), [31:20] LEN (acquisition length in units of 64 decisions, 0 for through SYNC)
+     - [4:0] KP, [12:8] KI (acquisition shifts), [16] EN (acquisition gear on), [31:20] LEN (acquisition length from the release in units of 64 decisions, 0 for through SYNC)
    * - 0x0CC
      - TR_ANCHOR
      - RW
      - 0
-     - [4:0] SHIFT (reference detector gain 2^-SHIFT), [16] EN (anchor on, and c_K and b1 adapt)
+     - [4:0] SHIFT (reference detector gain 2^-SHIFT), [12:8] HOLD (loop held until M < 2^HOLD, 0 for no hold), [16] EN (anchor on, and c_K and b1 adapt), [31:20] GATE (error gate, U12F8 magnitude, 0 for no gate)
    * - 0x0D0
      - EC_ERR
      - RW

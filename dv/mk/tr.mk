@@ -24,7 +24,8 @@ test_tr: $(TR_BUILD)/Vtb_pk_tr
 	  || { echo "test_tr: FAILED"; exit 1; }; \
 	[ "$${status:-0}" -eq 0 ] || { echo "test_tr: exit status $$status"; exit 1; }
 
-# Float64 timing loop from a cold start, outside CI (about 20 minutes)
+# Float64 timing loop from a cold start, outside CI (about 30 minutes). Each line runs at the
+# input SNR of its 24 dB point.
 PYTHON ?= python3
 FLOAT_TIMING := $(PYTHON) dv/python/pk_float_timing.py
 
@@ -32,15 +33,11 @@ FLOAT_TIMING := $(PYTHON) dv/python/pk_float_timing.py
 
 float_timing:
 	@mkdir -p $(TR_BUILD)/float; out=$(TR_BUILD)/float; \
-	$(FLOAT_TIMING) --channel ch04 > $$out/acquire_ch04.txt & \
-	$(FLOAT_TIMING) --channel ch27 > $$out/acquire_ch27.txt & \
-	$(FLOAT_TIMING) --long --symbols 300000 > $$out/long.txt & \
+	$(FLOAT_TIMING) --symbols 100000 --table ch04:26 ch17:33 ch22:33 ch33:33 \
+	  > $$out/acquire.txt; \
+	$(FLOAT_TIMING) --long --symbols 300000 --set noise_db=26.0 > $$out/long.txt & \
+	$(FLOAT_TIMING) --fixed-phase --symbols 24000 --set noise_db=26.0 > $$out/fixed_phase.txt & \
 	wait; \
-	$(FLOAT_TIMING) --long --symbols 300000 --set anchor=None > $$out/long_no_anchor.txt & \
-	$(FLOAT_TIMING) --fixed-phase --symbols 24000 > $$out/fixed_phase.txt & \
-	$(FLOAT_TIMING) --symbols 30000 --set hold=True dfe_off=True acq_ki=31 trk_ki=19 anchor=None \
-	  > $$out/former_startup.txt & \
-	wait; \
-	for s in 0 2 6; do $(FLOAT_TIMING) --long --symbols 150000 --set anchor_shift=$$s \
-	  > $$out/long_shift$$s.txt & done; wait; \
+	for s in 0 2 6; do $(FLOAT_TIMING) --long --symbols 150000 --set noise_db=26.0 \
+	  anchor_shift=$$s > $$out/long_shift$$s.txt & done; wait; \
 	head -20 $$out/*.txt

@@ -20,22 +20,28 @@ class Plan:
     # Loop shifts as in the registers: a step of 2^-KP sample per interpolant per LU^2.
     def __init__(self, **kw):
         self.cursor = 8
-        self.acq_kp, self.acq_ki = 10, 17
-        self.trk_kp, self.trk_ki = 10, 23
-        self.acq_len = None  # decisions in the acquisition gear, None for through SYNC
+        self.acq_kp, self.acq_ki = 10, 19
+        self.trk_kp, self.trk_ki = 12, 25
+        self.acq_len = 4096  # decisions in the acquisition gear from the release, None for through SYNC
         self.anchor = "reference"  # "reference", "centroid" or None
         self.anchor_shift = 4
+        self.hold = 4.0  # loop held until the MSE falls below this, LU^2, 0 for never
+        self.gate = 0.5  # update skipped when |e| is above this, LU, 0 for never
         self.agc = 2048  # decisions before BLIND, nothing adapts
         self.blind = 6000  # BLIND and SYNC, FFE alone on two-level decisions
-        self.train = 20000
-        self.ffe_shift = (14, 13)  # BLIND, later
-        self.dfe_shift = 11
+        self.train = 65536
+        # Gear tables of the cold start, counted from TRAIN: FFE 14, 13, 13, 16 and DFE 14, 11,
+        # 12, 15 with gears ending at 64, 4,160 and 65,600 decisions. BLIND runs in gear 0.
+        self.gear_ends = (64, 4160, 65600)
+        self.ffe_gears = (14, 13, 13, 16)
+        self.dfe_gears = (14, 11, 12, 15)
         self.gain_shift = 14
         self.pole_shift = 20
         self.loop_delay = 2  # symbols from a decision to the first interpolant its update reaches
         self.slip_gap = 64
         self.noise_db = 34.0
-        self.hold = False  # c_K and b1 held
+        self.start = "cold"  # "cold" for 0.375, 0.75, 0.375 around the cursor, "single" for one tap
+        self.hold_taps = False  # c_K and b1 held
         self.dfe_off = False  # the whole DFE held at zero
         for key, value in kw.items():
             if not hasattr(self, key):
@@ -117,12 +123,17 @@ def run(channel, ppm, phase, symbols, plan, seed=1, trace=0):
     prbs = np.where(rng.integers(0, 2, symbols + 64) > 0, TWO_LEVEL, -TWO_LEVEL)
     levels = np.where(np.arange(symbols + 64) < train_len, prbs, data)
     x = adc_samples(channel, levels, 2 * symbols + 40, phase, ppm, rng, plan.noise_db)
-    acq_end = plan.agc + plan.blind if plan.acq_len is None else plan.acq_len
 
     # equalizer: one cursor tap, tails on the line's poles scaled by 0.98
     K = plan.cursor
     c = np.zeros(TAPS)
-    c[K] = 1.0
+    if plan.start == "cold":
+        c[K - 1:K + 2] = (0.375, 0.75, 0.375)
+    else:
+        c[K] = 1.0
+    power = np.ones(len(channel.far_terms))
+    hpower = np.ones(len(channel.far_terms))
+    mse = 64.0
     b = np.zeros(DFE_TAPS)
     poles = np.minimum(np.array([math.exp(-1.0 / tau) for _, tau in channel.far_terms]) * 0.98,
                        RMAX)
@@ -141,6 +152,7 @@ def run(channel, ppm, phase, symbols, plan, seed=1, trace=0):
     delta = 0.0
     z_prev = d_prev = ref_prev = 0.0
     lag = None
+    release = None
 
     out = {name: np.zeros(symbols) for name in ("error", "centroid", "integ", "offset")}
     decisions = np.zeros(symbols)
@@ -189,16 +201,23 @@ def run(channel, ppm, phase, symbols, plan, seed=1, trace=0):
         e = z - d
 
         # adaptation
+        # Tail steps are normalised by the running power of each section, because the raw step
+        # diverges on the long tails of the worst lines.
+        power += (state * state - power) * 2.0 ** -8
+        h = gains * sens
+        hpower += (h * h - hpower) * 2.0 ** -8
         keep_c, keep_b = c[K], b[0]
+        gear = int(np.searchsorted(plan.gear_ends, max(k - plan.agc - plan.blind, 0), "right"))
         if mode == "blind" and k >= plan.agc:
-            c -= 2.0 ** -plan.ffe_shift[0] * e * taps
+            c -= 2.0 ** -plan.ffe_gears[0] * e * taps
         elif mode != "blind":
-            c -= 2.0 ** -plan.ffe_shift[1] * e * taps
+            c -= 2.0 ** -plan.ffe_gears[gear] * e * taps
             if not plan.dfe_off:
-                b += 2.0 ** (1 - plan.dfe_shift) * e * fb
-            gains += 2.0 ** -plan.gain_shift * e * state
-            poles = np.clip(poles + 2.0 ** -plan.pole_shift * e * gains * sens, -RMAX, RMAX)
-        if plan.hold:
+                b += 2.0 ** (1 - plan.dfe_gears[gear]) * e * fb
+            gains += 2.0 ** -plan.gain_shift * e * state / np.maximum(power, 1.0)
+            poles = np.clip(poles + 2.0 ** -plan.pole_shift * e * h / np.maximum(hpower, 1.0),
+                            -RMAX, RMAX)
+        if plan.hold_taps:
             c[K], b[0] = keep_c, keep_b
         sens = state + poles * sens
 
@@ -209,8 +228,17 @@ def run(channel, ppm, phase, symbols, plan, seed=1, trace=0):
             theta += 2.0 ** -plan.anchor_shift * (ref * d_prev - ref_prev * d)
         elif plan.anchor == "centroid":
             theta -= 2.0 ** -plan.anchor_shift * float(weights @ (c * c))
-        kp, ki = (plan.acq_kp, plan.acq_ki) if k < acq_end else (plan.trk_kp, plan.trk_ki)
+        if release is None and (not plan.hold or mse < plan.hold):
+            release = k
+        if release is None or (plan.gate and abs(e) > plan.gate):
+            theta = 0.0
+        if plan.acq_len is None:
+            acquire = k < plan.agc + plan.blind
+        else:
+            acquire = release is None or k < release + plan.acq_len
+        kp, ki = (plan.acq_kp, plan.acq_ki) if acquire else (plan.trk_kp, plan.trk_ki)
         integ = float(np.clip(integ + theta * 2.0 ** -ki, -400e-6, 400e-6))
+        mse += (e * e - mse) * 2.0 ** -8
         pending.append(float(np.clip(integ + theta * 2.0 ** -kp, -2.0 ** -8, 2.0 ** -8)))
         delta = pending.pop(0)
         z_prev, d_prev, ref_prev = z, d, ref
@@ -227,6 +255,7 @@ def run(channel, ppm, phase, symbols, plan, seed=1, trace=0):
                   "slips %d" % (k + 1, mode, float(np.mean(window * window)), out["integ"][k],
                                 out["centroid"][k], c[K], out["offset"][k], nco["slips"]))
     out["slips"] = nco["slips"]
+    out["release"] = release
     out["c"] = c
     return out
 
@@ -250,6 +279,33 @@ def acquisition(channel, plan, symbols, phase):
             off[after:].max(), cent[after:].min(), cent[after:].max()))
 
 
+def table_row(job):
+    name, noise_db, ppm, symbols, phase, fields = job
+    plan = Plan(**dict(fields, noise_db=noise_db))
+    channel = pc.read_channel(os.path.join(pc.CASES, "channels", name + ".txt"))
+    r = run(channel, ppm, phase, symbols, plan, seed=3)
+    sync = plan.agc + plan.blind
+    after = sync + plan.train
+    i, off, e = r["integ"], r["offset"], r["error"]
+    late = i[symbols // 2:]
+    return ("%-5s %4.0f %+5.0f %8.1f %8s %8d %7.1f..%6.1f %7.3f %7.3f %6.3f %5d" % (
+        name, noise_db, ppm, i[sync - 1], "-" if r["release"] is None else str(r["release"]),
+        settle(i, ppm, 20.0), late.min(), late.max(), float(np.mean(e[after - 2000:after] ** 2)),
+        float(np.mean(e[-10000:] ** 2)), off[after:].max() - off[after:].min(), r["slips"]))
+
+
+def table(plan_fields, channels, symbols, phase):
+    # One cold start per channel and offset, three at a time
+    import multiprocessing
+    jobs = [(name, noise_db, ppm, symbols, phase, plan_fields)
+            for name, noise_db in channels for ppm in (-200.0, 0.0, 200.0)]
+    print("line  SNR    ppm  I at SYNC  release  I in 20 ppm from  I over the second half  "
+          "MSE end of TRAIN  MSE last 10,000  cursor span after TRAIN  slips")
+    with multiprocessing.Pool(3) as pool:
+        for row in pool.imap(table_row, jobs):
+            print(row, flush=True)
+
+
 def long_run(channel, plan, symbols, phase):
     after = plan.agc + plan.blind + plan.train
     r = run(channel, 200.0, phase, symbols, plan, seed=7)
@@ -267,6 +323,7 @@ def fixed_phase(channel, plan, symbols):
     # Loop off: FFE centroid of a cold start trained at fixed sampling phases
     plan.acq_kp = plan.acq_ki = plan.trk_kp = plan.trk_ki = 60
     plan.anchor = None
+    plan.hold = plan.gate = 0.0
     for phase in (0.0, 0.5, 1.0, 1.5):
         r = run(channel, 0.0, phase, symbols, plan, seed=3)
         print("phase %.2f sample: centroid %.3f taps, MSE %.4f" % (
@@ -281,6 +338,8 @@ def main(argv=None):
     parser.add_argument("--long", action="store_true", help="one run at +200 ppm")
     parser.add_argument("--fixed-phase", action="store_true", help="centroid against phase")
     parser.add_argument("--trace", type=float, default=None, help="one run at this ppm, traced")
+    parser.add_argument("--table", nargs="*", default=None,
+                        help="lines and input SNR, name:dB, each at -200, 0 and +200 ppm")
     parser.add_argument("--set", nargs="*", default=[], help="plan fields, name=value")
     args = parser.parse_args(argv)
     fields = {}
@@ -288,6 +347,10 @@ def main(argv=None):
         key, value = item.split("=", 1)
         fields[key] = ast.literal_eval(value)
     plan = Plan(**fields)
+    if args.table is not None:
+        lines = [(item.split(":")[0], float(item.split(":")[1])) for item in args.table]
+        table(fields, lines, args.symbols, args.phase)
+        return 0
     channel = pc.read_channel(os.path.join(pc.CASES, "channels", args.channel + ".txt"))
     if args.trace is not None:
         run(channel, args.trace, args.phase, args.symbols, plan, seed=3, trace=1000)

@@ -272,8 +272,11 @@ localparam integer PK_TR_GEAR_LEN_W = 12;
 localparam [31:0] PK_TR_GEAR_MASK = 32'hFFF1_1F1F;
 localparam [31:0] PK_TR_GEAR_RESET = 32'h0000_0000;
 localparam integer PK_TR_ANCHOR_SHIFT_LSB = 0;  // reference detector gain shift
+localparam integer PK_TR_ANCHOR_HOLD_LSB = 8;  // loop held until M < 2^HOLD, 0 for no hold
 localparam integer PK_TR_ANCHOR_EN = 16;  // anchor on, cursor tap and b1 adapt
-localparam [31:0] PK_TR_ANCHOR_MASK = 32'h0001_001F;
+localparam integer PK_TR_ANCHOR_GATE_LSB = 20;  // error gate, U12F8 magnitude, 0 for no gate
+localparam integer PK_TR_ANCHOR_GATE_W = 12;
+localparam [31:0] PK_TR_ANCHOR_MASK = 32'hFFF1_1F1F;
 localparam [31:0] PK_TR_ANCHOR_RESET = 32'h0000_0000;
 
 // ECHO CANCELLER FIELDS
