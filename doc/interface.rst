@@ -1291,16 +1291,17 @@ The gain 2^-S must stay well below that of tau. The anchor pulls the phase
 away from where the current equalizer puts the zero of tau, and the phase
 follows only as fast as the equalizer adapts to it. An anchor that is too
 strong winds the integrator up against that lag. In the float64 timing model
-(make float_timing, ch04 at +200 ppm, tracking KP 10 and KI 23)
-S = 4 kept the integrator within 13 ppm of the offset, while S = 2 left it 23
-to 74 ppm off and S = 0 drove it to the I_MAX clamp.
+(make float_timing, ch04 at +200 ppm and 26 dB, 150,000 symbols, the loop
+registers of "Start-up with timing recovery") S = 2 and S = 6 kept the
+integrator within 7 ppm of the offset after TRAIN, while S = 0 left it 25 to
+56 ppm off.
 
 We considered a centroid of the FFE taps, sum over j of (j - K) c_j^2, as the
 anchor and dropped it. A cold start keeps, in the excess band, the response of
-its single cursor tap, because there is no signal there to adapt it, and that
-part dominates the sum. In the float64 model an FFE adapted from a cold start
-at fixed sampling phases from 0 to 1.5 samples had centroids between 8.155 and
-8.231 taps.
+its start bank, because there is no signal there to adapt it, and that part
+dominates the sum. In the float64 model (ch04 at 26 dB) an FFE adapted from
+the cold-start bank at fixed sampling phases from 0 to 1.5 samples had
+centroids between 8.329 and 9.040 taps, in no order of the phase.
 
 Start-up with timing recovery
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
