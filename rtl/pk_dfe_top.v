@@ -356,6 +356,7 @@ module pk_dfe_top #(
           .cfg_tr_gear (regs_tr_gear),
           .cfg_tr_anchor(regs_tr_anchor),
           .seq_state   (seq_state),
+          .seq_mse     (seq_mse),
           .tr_status   (tr_status),
           .tr_ip_valid (tr_ip_valid),
           .tr_ip_value (tr_ip_value),

@@ -8,6 +8,7 @@ module pk_tr (
     cfg_tr_gear,
     cfg_tr_anchor,
     seq_state,
+    seq_mse,
     lc_valid,
     lc_sample,
     dec_strobe,
@@ -40,6 +41,7 @@ module pk_tr (
   input wire [PK_REG_W-1:0] cfg_tr_anchor;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [PK_SEQ_W-1:0] seq_state;
+  input wire [PK_MSE_W-1:0] seq_mse;  // MSE estimator, for the loop hold
   input wire lc_valid;
   input wire [PK_SMP_W-1:0] lc_sample;
   input wire dec_strobe;
@@ -115,6 +117,9 @@ module pk_tr (
       .cfg_gear_len    (cfg_tr_gear[PK_TR_GEAR_LEN_LSB+:PK_TR_GEAR_LEN_W]),
       .cfg_anchor_shift(cfg_tr_anchor[PK_TR_ANCHOR_SHIFT_LSB+:PK_TR_SHIFT_W]),
       .cfg_anchor_en   (cfg_tr_anchor[PK_TR_ANCHOR_EN]),
+      .cfg_hold        (cfg_tr_anchor[PK_TR_ANCHOR_HOLD_LSB+:PK_TR_SHIFT_W]),
+      .cfg_gate        (cfg_tr_anchor[PK_TR_ANCHOR_GATE_LSB+:PK_TR_ANCHOR_GATE_W]),
+      .seq_mse         (seq_mse),
       .loop_emit       (loop_emit),
       .loop_emit_mu    (loop_emit_mu),
       .loop_adv        (loop_adv),

@@ -19,6 +19,9 @@ module pk_tr_loop (
     cfg_gear_len,
     cfg_anchor_shift,
     cfg_anchor_en,
+    cfg_hold,
+    cfg_gate,
+    seq_mse,
     loop_emit,
     loop_emit_mu,
     loop_adv,
@@ -51,6 +54,9 @@ module pk_tr_loop (
   input wire [PK_TR_GEAR_LEN_W-1:0] cfg_gear_len;
   input wire [PK_TR_SHIFT_W-1:0] cfg_anchor_shift;
   input wire cfg_anchor_en;
+  input wire [PK_TR_SHIFT_W-1:0] cfg_hold;
+  input wire [PK_TR_ANCHOR_GATE_W-1:0] cfg_gate;
+  input wire [PK_MSE_W-1:0] seq_mse;
   output wire loop_emit;
   output wire [PK_TR_MU_W-1:0] loop_emit_mu;
   output wire [PK_TR_ADV_W-1:0] loop_adv;
@@ -68,7 +74,8 @@ module pk_tr_loop (
   localparam integer LOOP_RHO_UP = PK_LOOP_F - PK_SMP_F;  // F10 to F16
   localparam integer LOOP_ANC_W = PK_TR_TAU_W - 1;  // anchor term, S27F16
   localparam integer LOOP_RND_W = 33;  // holds rho * 2^6 and the half LSB of a shift of 31
-  localparam integer LOOP_CNT_W = PK_TR_GEAR_LEN_W + 6;  // decisions since restart, saturating
+  localparam integer LOOP_CNT_W = PK_TR_GEAR_LEN_W + 6;  // decisions from the release, saturating
+  localparam integer LOOP_ERR_W = PK_LOOP_W + 2;
   localparam integer LOOP_LAND = 12;  // dec_strobe to the first NCO step that sees the update
   localparam integer LOOP_HOLD = LOOP_LAND - 6;
   localparam integer NCO_SUM_W = PK_TR_PHASE_W + 2;
@@ -91,29 +98,41 @@ module pk_tr_loop (
   // The acquisition ends for good with the first symbol that meets its condition, and that
   // symbol already takes the tracking shifts.
   reg loop_trk_q;
-  reg [LOOP_CNT_W-1:0] loop_cnt_q;  // dec_strobes since restart
+  reg loop_rel_q;
+  reg [LOOP_CNT_W-1:0] loop_cnt_q;  // dec_strobes from the release, saturating
+  wire loop_mse_low;
+  wire loop_rel;
   wire loop_state_trk;
   wire loop_len_zero;
   wire loop_trk;
   wire loop_acq;
 
+  // RELEASE
+  // M < 2^HOLD is a test of the bits at and above HOLD, so no compare is needed.
+  assign loop_mse_low = (cfg_hold == {PK_TR_SHIFT_W{1'b0}}) ||
+      (({PK_MSE_W{1'b1}} << cfg_hold) & seq_mse) == {PK_MSE_W{1'b0}};
+  assign loop_rel = loop_rel_q | loop_mse_low;
+
   assign loop_state_trk = (seq_state == PK_SEQ_TRAIN) | (seq_state == PK_SEQ_DATA) |
       (seq_state == PK_SEQ_FAIL);
   assign loop_len_zero = cfg_gear_len == {PK_TR_GEAR_LEN_W{1'b0}};
   assign loop_trk = loop_trk_q | (loop_len_zero ? loop_state_trk :
-      (loop_cnt_q[LOOP_CNT_W-1-:PK_TR_GEAR_LEN_W] >= cfg_gear_len));
+      (loop_rel && (loop_cnt_q[LOOP_CNT_W-1-:PK_TR_GEAR_LEN_W] >= cfg_gear_len)));
   assign loop_acq = cfg_gear_en & ~loop_trk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_trk_q <= 1'b0;
+      loop_rel_q <= 1'b0;
       loop_cnt_q <= {LOOP_CNT_W{1'b0}};
     end else if (dp_restart) begin
       loop_trk_q <= 1'b0;
+      loop_rel_q <= 1'b0;
       loop_cnt_q <= {LOOP_CNT_W{1'b0}};
     end else if (dec_strobe) begin
       loop_trk_q <= loop_trk;
-      if (loop_cnt_q != LOOP_CNT_MAX) begin
+      loop_rel_q <= loop_rel;
+      if (loop_rel && loop_cnt_q != LOOP_CNT_MAX) begin
         loop_cnt_q <= loop_cnt_q + 1'b1;
       end
     end
@@ -134,6 +153,7 @@ module pk_tr_loop (
   reg [PK_TR_SHIFT_W-1:0] loop_ki_s1;
   reg loop_anc_en_s1;
   reg [PK_TR_SHIFT_W-1:0] loop_anc_sh_s1;
+  reg loop_held_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,6 +171,7 @@ module pk_tr_loop (
       loop_ki_s1       <= {PK_TR_SHIFT_W{1'b0}};
       loop_anc_en_s1   <= 1'b0;
       loop_anc_sh_s1   <= {PK_TR_SHIFT_W{1'b0}};
+      loop_held_s1     <= 1'b0;
     end else if (dp_restart) begin
       loop_z_prev_q   <= {PK_LOOP_W{1'b0}};
       loop_lev_prev_q <= {PK_LEV_W{1'b0}};
@@ -172,6 +193,7 @@ module pk_tr_loop (
         loop_ki_s1       <= loop_acq ? cfg_gear_ki : cfg_ki;
         loop_anc_en_s1   <= cfg_anchor_en;
         loop_anc_sh_s1   <= cfg_anchor_shift;
+        loop_held_s1     <= ~loop_rel;
       end
     end
   end
@@ -185,6 +207,8 @@ module pk_tr_loop (
   reg [PK_TR_SHIFT_W-1:0] loop_ki_s2;
   reg loop_anc_en_s2;
   reg [PK_TR_SHIFT_W-1:0] loop_anc_sh_s2;
+  reg loop_held_s2;
+  reg signed [LOOP_ERR_W-1:0] loop_err_s2;  // z_k - D(k), S26F16
   wire signed [LOOP_REF_PROD_W-1:0] loop_ref_a;
   wire signed [LOOP_REF_PROD_W-1:0] loop_ref_b;
 
@@ -203,6 +227,8 @@ module pk_tr_loop (
       loop_ki_s2     <= {PK_TR_SHIFT_W{1'b0}};
       loop_anc_en_s2 <= 1'b0;
       loop_anc_sh_s2 <= {PK_TR_SHIFT_W{1'b0}};
+      loop_held_s2   <= 1'b0;
+      loop_err_s2    <= {LOOP_ERR_W{1'b0}};
     end else if (dp_restart) begin
       loop_upd_s2 <= 1'b0;
     end else begin
@@ -216,6 +242,10 @@ module pk_tr_loop (
         loop_ki_s2 <= loop_ki_s1;
         loop_anc_en_s2 <= loop_anc_en_s1;
         loop_anc_sh_s2 <= loop_anc_sh_s1;
+        loop_held_s2 <= loop_held_s1;
+        loop_err_s2 <= {{(LOOP_ERR_W - PK_LOOP_W) {loop_z_cur_s1[PK_LOOP_W-1]}}, loop_z_cur_s1} -
+            {{(LOOP_ERR_W - PK_LEV_W - PK_LOOP_F) {loop_lev_cur_s1[PK_LEV_W-1]}},
+             loop_lev_cur_s1, {PK_LOOP_F{1'b0}}};
       end
     end
   end
@@ -228,6 +258,10 @@ module pk_tr_loop (
   reg [PK_TR_SHIFT_W-1:0] loop_kp_s3;
   reg [PK_TR_SHIFT_W-1:0] loop_ki_s3;
   wire signed [PK_TR_TAU_W-1:0] loop_tau;
+  wire loop_gate_on;
+  wire signed [LOOP_ERR_W-1:0] loop_gate_lim;
+  wire loop_gated;
+  wire loop_pass;
   wire signed [LOOP_RND_W-1:0] loop_rho_wide;
   wire [LOOP_RND_W-1:0] loop_rho_half;
   wire signed [LOOP_RND_W-1:0] loop_rho_sum;
@@ -236,6 +270,13 @@ module pk_tr_loop (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign loop_tau = loop_prod_a_s2 - loop_prod_b_s2;
+
+  // ERROR GATE AND HOLD
+  assign loop_gate_on = cfg_gate != {PK_TR_ANCHOR_GATE_W{1'b0}};
+  assign loop_gate_lim = {{(LOOP_ERR_W - PK_TR_ANCHOR_GATE_W - 8) {1'b0}}, cfg_gate, 8'd0};
+  assign loop_gated = loop_gate_on && ((loop_err_s2 > loop_gate_lim) ||
+      (loop_err_s2 < -loop_gate_lim));
+  assign loop_pass = cfg_en & ~loop_held_s2 & ~loop_gated;
   assign loop_rho_wide = {
     {(LOOP_RND_W - LOOP_RHO_W - LOOP_RHO_UP) {loop_rho_s2[LOOP_RHO_W-1]}},
     loop_rho_s2,
@@ -258,8 +299,9 @@ module pk_tr_loop (
     end else begin
       loop_upd_s3 <= loop_upd_s2;
       if (loop_upd_s2) begin
-        loop_tau_s3 <= cfg_en ? loop_tau : {PK_TR_TAU_W{1'b0}};
-        loop_anc_s3 <= (cfg_en & loop_anc_en_s2) ? loop_anc[LOOP_ANC_W-1:0] : {LOOP_ANC_W{1'b0}};
+        loop_tau_s3 <= loop_pass ? loop_tau : {PK_TR_TAU_W{1'b0}};
+        loop_anc_s3 <= (loop_pass & loop_anc_en_s2) ? loop_anc[LOOP_ANC_W-1:0] :
+            {LOOP_ANC_W{1'b0}};
         loop_kp_s3  <= loop_kp_s2;
         loop_ki_s3  <= loop_ki_s2;
       end

@@ -40,6 +40,7 @@ module tb_pk_tr;
   logic [31:0] cfg_tr_gear;
   logic [31:0] cfg_tr_anchor;
   logic [ 2:0] seq_state;
+  logic [23:0] seq_mse;
   logic        lc_valid;
   logic [15:0] lc_sample;
   logic        dec_strobe;
@@ -54,6 +55,8 @@ module tb_pk_tr;
   wire  [31:0] tr_status;
   wire         tr_slip_evt;
   wire         tr_sat_evt;
+  wire         tr_cur_valid;
+  wire         tr_cur_half;
 
   always #1.5 clk = ~clk;
 
@@ -66,6 +69,7 @@ module tb_pk_tr;
       .cfg_tr_gear (cfg_tr_gear),
       .cfg_tr_anchor(cfg_tr_anchor),
       .seq_state   (seq_state),
+      .seq_mse     (seq_mse),
       .lc_valid    (lc_valid),
       .lc_sample   (lc_sample),
       .dec_strobe  (dec_strobe),
@@ -79,7 +83,9 @@ module tb_pk_tr;
       .tr_sym_num  (tr_sym_num),
       .tr_status   (tr_status),
       .tr_slip_evt (tr_slip_evt),
-      .tr_sat_evt  (tr_sat_evt)
+      .tr_sat_evt  (tr_sat_evt),
+      .tr_cur_valid(tr_cur_valid),
+      .tr_cur_half (tr_cur_half)
   );
 
   bind pk_tr pk_tr_chk u_chk (
@@ -161,6 +167,14 @@ module tb_pk_tr;
   int     m_val                                            [MAXN];  // interpolant values
   int     st_init;  // sequencer state before the first decision
   int     st_after                                         [MAXN];  // state after decision k
+  int     mse_init;  // M before the first decision
+  int     mse_after                                        [MAXN];  // M after decision k
+  bit     l_rel;  // hold released
+  int     l_cnt;  // decisions from the release
+  int     l_held_count;
+  int     l_gate_count;
+  int     l_rel_at;
+  int     st_set_mse;
   int     dec_issued;
   longint st_set_cyc;
   int     st_set_val;
@@ -231,6 +245,11 @@ module tb_pk_tr;
     l_r_prev = 0;
     l_trk = 0;
     l_acq_count = 0;
+    l_rel = 0;
+    l_cnt = 0;
+    l_held_count = 0;
+    l_gate_count = 0;
+    l_rel_at = -1;
     dec_issued = 0;
     st_set_cyc = -1;
     n_smp = 0;
@@ -393,7 +412,11 @@ module tb_pk_tr;
     int len;
     int kp;
     int ki;
+    int hold;
+    int gate;
+    int m;
     bit hit;
+    bit skip;
     tau = z * l_d_prev - l_z_prev * d;
     r = m_val[s_nk[s_dec] - m_k];
     rho = r * l_d_prev - l_r_prev * d;
@@ -401,10 +424,29 @@ module tb_pk_tr;
     if (cfg_tr_anchor[PK_TR_ANCHOR_EN])
       theta = tau + rnd0(rho <<< 6, int'(cfg_tr_anchor[PK_TR_ANCHOR_SHIFT_LSB+:PK_TR_SHIFT_W]));
 
+    // hold and error gate
+    hold = int'(cfg_tr_anchor[PK_TR_ANCHOR_HOLD_LSB+:PK_TR_SHIFT_W]);
+    gate = int'(cfg_tr_anchor[PK_TR_ANCHOR_GATE_LSB+:PK_TR_ANCHOR_GATE_W]);
+    m = (s_dec == 0) ? mse_init : mse_after[s_dec-1];
+    if (!l_rel && (hold == 0 || hold >= 24 || m < (1 << hold))) begin
+      l_rel = 1;
+      l_rel_at = s_dec;
+    end
+    skip = 0;
+    if (!l_rel) begin
+      skip = 1;
+      l_held_count++;
+    end else if (gate != 0 && (z - d * LU > longint'(gate) * 256 ||
+                               d * LU - z > longint'(gate) * 256)) begin
+      skip = 1;
+      l_gate_count++;
+    end
+    if (skip) theta = 0;
+
     // gear of this symbol
     st  = (s_dec == 0) ? st_init : st_after[s_dec-1];
     len = int'(cfg_tr_gear[PK_TR_GEAR_LEN_LSB+:PK_TR_GEAR_LEN_W]);
-    if (len == 0 ? trk_state(st) : ((s_dec < (1 << 18) ? s_dec : (1 << 18) - 1) >> 6) >= len)
+    if (len == 0 ? trk_state(st) : (l_rel && ((l_cnt < (1 << 18) ? l_cnt : (1 << 18) - 1) >> 6) >= len))
       l_trk = 1;
     kp = m_kp;
     ki = m_ki;
@@ -424,6 +466,7 @@ module tb_pk_tr;
       s_delta[s_dec] = l_int;
     end
     if (hit) exp_sat++;
+    if (l_rel) l_cnt++;
     l_z_prev = z;
     l_d_prev = d;
     l_r_prev = r;
@@ -656,13 +699,17 @@ module tb_pk_tr;
     end
 
     // sequencer state, set two cycles after each decision as the sequencer does
-    if (nxt == st_set_cyc) seq_state <= 3'(st_set_val);
+    if (nxt == st_set_cyc) begin
+      seq_state <= 3'(st_set_val);
+      seq_mse   <= 24'(st_set_mse);
+    end
 
     // decisions
     dec_strobe <= 1'b0;
     if (dec_cyc.size() > 0 && dec_cyc[0] == nxt) begin
       st_set_cyc = nxt + 2;
       st_set_val = st_after[dec_issued];
+      st_set_mse = mse_after[dec_issued];
       dec_issued++;
       dec_strobe   <= 1'b1;
       dfe_z_loop   <= 24'(dec_z[0]);
@@ -696,6 +743,7 @@ module tb_pk_tr;
     m_kp = kp;
     m_ki = ki;
     seq_state = 3'(st_init);
+    seq_mse = 24'(mse_init);
     model_reset();
     rs_gap  = gap;
     rs_left = 4;
@@ -963,6 +1011,49 @@ module tb_pk_tr;
     end_test(name);
   endtask
 
+  // Hold until the MSE falls below 2^HOLD, error gate, and the gear counted from the release
+  task automatic t_hold_gate(input int k, input int hold, input int gate, input int len);
+    string name;
+    int rel;
+    name = $sformatf("hold%0d_gate%0d_len%0d_k%0d", hold, gate, len, k);
+    begin_test(name);
+    src_kind = SRC_RANDOM;
+    src_amp  = 9000;
+    dec_kind = DEC_RANDOM;
+    rel = 300 + $urandom_range(400);
+    mse_init = (1 << 22) - 1;
+    for (int j = 0; j < MAXN; j++) begin
+      if (j < rel - 1) mse_after[j] = (1 << hold) + $urandom_range((1 << 22) - (1 << hold) - 1);
+      else if (j == rel - 1) mse_after[j] = $urandom_range((1 << hold) - 1);
+      else mse_after[j] = $urandom_range((1 << 23) - 1);
+    end
+    cfg_tr_gear = 0;
+    cfg_tr_gear[PK_TR_GEAR_KP_LSB+:PK_TR_SHIFT_W] = 5'd4;
+    cfg_tr_gear[PK_TR_GEAR_KI_LSB+:PK_TR_SHIFT_W] = 5'd12;
+    cfg_tr_gear[PK_TR_GEAR_EN] = 1'b1;
+    cfg_tr_gear[PK_TR_GEAR_LEN_LSB+:PK_TR_GEAR_LEN_W] = 12'(len);
+    cfg_tr_anchor = 0;
+    cfg_tr_anchor[PK_TR_ANCHOR_SHIFT_LSB+:PK_TR_SHIFT_W] = 5'd3;
+    cfg_tr_anchor[PK_TR_ANCHOR_EN] = 1'b1;
+    cfg_tr_anchor[PK_TR_ANCHOR_HOLD_LSB+:PK_TR_SHIFT_W] = 5'(hold);
+    cfg_tr_anchor[PK_TR_ANCHOR_GATE_LSB+:PK_TR_ANCHOR_GATE_W] = 12'(gate);
+    restart(k, 1, 7, 15, $urandom_range(255), $urandom_range(3));
+    run_interpolants(5000);
+    drain();
+    if (l_rel_at != rel) fail($sformatf("release at symbol %0d, expected %0d", l_rel_at, rel));
+    if (l_held_count != rel) fail($sformatf("%0d held updates, expected %0d", l_held_count, rel));
+    if (gate != 0 && (l_gate_count == 0 || l_gate_count + rel >= s_dec))
+      fail($sformatf("%0d gated updates of %0d, expected some of each", l_gate_count, s_dec));
+    if (l_acq_count != rel + 64 * len)
+      fail($sformatf("%0d acquisition updates, expected %0d", l_acq_count, rel + 64 * len));
+    $display("%s: %0d decisions, %0d held, %0d gated", name, s_dec, l_held_count, l_gate_count);
+    cfg_tr_gear = 0;
+    cfg_tr_anchor = 0;
+    mse_init = 0;
+    for (int j = 0; j < MAXN; j++) mse_after[j] = 0;
+    end_test(name);
+  endtask
+
   task automatic t_restart_mid();
     begin_test("restart_mid_traffic");
     // A restart may cut a loop saturation event short, so this test compares values only
@@ -998,6 +1089,9 @@ module tb_pk_tr;
     cfg_tr_anchor = 32'd0;
     st_init = PK_SEQ_IDLE;
     seq_state = 3'd0;
+    seq_mse = 24'd0;
+    mse_init = 0;
+    for (int j = 0; j < MAXN; j++) mse_after[j] = 0;
     lc_valid = 1'b0;
     lc_sample = 16'd0;
     dec_strobe = 1'b0;
@@ -1029,6 +1123,9 @@ module tb_pk_tr;
     t_acquire_geared(200.0, 0.7, 8);
     t_acquire_geared(-200.0, 0.2, 3);
     t_restart_mid();
+    t_hold_gate(5, 18, 128, 4);
+    t_hold_gate(20, 12, 2000, 2);
+    t_hold_gate(0, 20, 0, 1);
 
     if (u_dut.u_chk.chk_errors != 0) begin
       $display("checker: %0d assertion failures", u_dut.u_chk.chk_errors);
