@@ -15,6 +15,9 @@ target_args = +CHANNEL=$$1 +SIGMA=$$2 +SEED=$$3 +TRAIN_LEN=$$4 +SYMBOLS=$$5 +WIN
 	test_convergence_cold_short float_tables float_tables_cold
 
 TEST_TARGETS += test_accuracy_short test_convergence_short test_convergence_cold_short
+COV_RUNS += test_accuracy_short test_convergence_short test_convergence_cold_short
+COV_DATA += $(TARGET_BUILD)/accuracy_short.dat $(TARGET_BUILD)/convergence_short.dat \
+  $(TARGET_BUILD)/convergence_cold_short.dat
 
 # All 40 channels, ACCURACY_JOBS runs at a time
 ACCURACY_JOBS ?= 2
@@ -23,7 +26,7 @@ accuracy: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD)/accuracy; \
 	grep -v '^//' $(ADAPT_CASES)/accuracy.txt | $(TARGET_COLUMNS) | \
 	xargs -P $(ACCURACY_JOBS) -L 1 sh -c 'timeout 10800 $(TARGET_BIN) +TEST=accuracy $(target_args) \
-	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/accuracy/$$1.log 2>&1; \
+	  $(TOP_RUN_FLAGS) $(call cov_file,$(TARGET_BUILD)/accuracy/$$1.dat) > $(TARGET_BUILD)/accuracy/$$1.log 2>&1; \
 	  echo "$$1 finished, status $$?"' run; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy.txt $(TARGET_BUILD)/accuracy
 
@@ -33,7 +36,8 @@ convergence: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence.txt | $(TARGET_COLUMNS)); \
 	timeout 21600 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=150000 +HOLD_LOCK \
-	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence.log 2>&1; \
+	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) $(call cov_file,$(TARGET_BUILD)/convergence.dat) \
+	  > $(TARGET_BUILD)/convergence.log 2>&1; \
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence.txt $(TARGET_BUILD)/convergence.log
 
 # All 40 channels from the cold start, ACCURACY_COLD_JOBS runs at a time
@@ -43,7 +47,8 @@ accuracy_cold: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD)/accuracy_cold; \
 	grep -v '^//' $(ADAPT_CASES)/accuracy_cold.txt | $(TARGET_COLUMNS) | \
 	xargs -P $(ACCURACY_COLD_JOBS) -L 1 sh -c 'timeout 21600 $(TARGET_BIN) +TEST=accuracy $(target_args) \
-	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/accuracy_cold/$$1.log 2>&1; \
+	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) $(call cov_file,$(TARGET_BUILD)/accuracy_cold/$$1.dat) \
+	  > $(TARGET_BUILD)/accuracy_cold/$$1.log 2>&1; \
 	  echo "$$1 finished, status $$?"' run; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy_cold.txt $(TARGET_BUILD)/accuracy_cold
 
@@ -51,8 +56,9 @@ accuracy_cold: $(TARGET_BIN)
 test_accuracy_short: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD)/accuracy_short; \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/accuracy_short.txt | $(TARGET_COLUMNS)); \
+	rm -f $(TARGET_BUILD)/accuracy_short.dat; \
 	timeout 600 $(TARGET_BIN) +TEST=accuracy $(target_args) $(TOP_RUN_FLAGS) \
-	  > $(TARGET_BUILD)/accuracy_short/$$1.log 2>&1; \
+	  $(call cov_file,$(TARGET_BUILD)/accuracy_short.dat) > $(TARGET_BUILD)/accuracy_short/$$1.log 2>&1; \
 	$(TARGET_REPORT) accuracy $(ADAPT_CASES)/accuracy_short.txt $(TARGET_BUILD)/accuracy_short
 
 # CI: the convergence run with a shorter TRAIN, which must lock within 3,000 symbols of the float
@@ -60,8 +66,10 @@ test_accuracy_short: $(TARGET_BIN)
 test_convergence_short: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence_short.txt | $(TARGET_COLUMNS)); \
+	rm -f $(TARGET_BUILD)/convergence_short.dat; \
 	timeout 600 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=$$5 \
-	  $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence_short.log 2>&1; \
+	  $(TOP_RUN_FLAGS) $(call cov_file,$(TARGET_BUILD)/convergence_short.dat) \
+	  > $(TARGET_BUILD)/convergence_short.log 2>&1; \
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence_short.txt \
 	  $(TARGET_BUILD)/convergence_short.log
 
@@ -69,8 +77,10 @@ test_convergence_short: $(TARGET_BIN)
 test_convergence_cold_short: $(TARGET_BIN)
 	@mkdir -p $(TARGET_BUILD); \
 	set -- $$(grep -v '^//' $(ADAPT_CASES)/convergence_cold_short.txt | $(TARGET_COLUMNS)); \
+	rm -f $(TARGET_BUILD)/convergence_cold_short.dat; \
 	timeout 900 $(TARGET_BIN) +TEST=convergence $(target_args) +LIMIT=$$5 +HOLD_LOCK \
-	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) > $(TARGET_BUILD)/convergence_cold_short.log 2>&1; \
+	  +STARTUP=startup_cold.txt $(TOP_RUN_FLAGS) $(call cov_file,$(TARGET_BUILD)/convergence_cold_short.dat) \
+	  > $(TARGET_BUILD)/convergence_cold_short.log 2>&1; \
 	$(TARGET_REPORT) convergence $(ADAPT_CASES)/convergence_cold_short.txt \
 	  $(TARGET_BUILD)/convergence_cold_short.log
 
