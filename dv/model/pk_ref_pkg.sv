@@ -512,7 +512,7 @@ package pk_ref_pkg;
       add_cfg(R_EC_CFG, 0, 32'hFFFF_FFFF);
       add_cfg(R_TR_CFG, 0, 32'hFFFF_FFFF);
       add_cfg(R_TR_GEAR, 0, 32'hFFF1_1F1F);
-      add_cfg(R_TR_ANCHOR, 0, 32'h0001_001F);
+      add_cfg(R_TR_ANCHOR, 0, 32'hFFF1_1F1F);
       add_cfg(R_EC_ERR, 0, 32'h0000_FF07);
       add_cfg(R_EC_ERR_GEAR, 0, 32'hFFFF_FFF0);
     endfunction

@@ -457,7 +457,7 @@ module tb_pk_regs;
     tbl(12'h0C0, K_RW, 32'hFF01_1F1F, 0);
     tbl(12'h0C4, K_RO, 0, 0);
     tbl(12'h0C8, K_RW, 32'hFFF1_1F1F, 0);
-    tbl(12'h0CC, K_RW, 32'h0001_001F, 0);
+    tbl(12'h0CC, K_RW, 32'hFFF1_1F1F, 0);
     tbl(12'h0D0, K_RW, 32'h0000_FF07, 0);
     tbl(12'h0D4, K_RW, 32'hFFFF_FFF0, 0);
     tbl(12'h100, K_RO, 0, 32'h003F_FFFF);
