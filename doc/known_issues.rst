@@ -88,8 +88,9 @@ Missed or unmeasured targets
   its buffer limit. The 20 ps minimum input delay of the constraints does not
   include the clock insertion delay that the launching flop next to the piece
   would see. pk_dfe and pk_ffe were positive at both corners after global
-  route but were not taken through the detailed route, and the other pieces
-  were not run. The logic that pk_mon, pk_ec and pk_adapt keep outside their
+  route, but the detailed route of pk_dfe was killed twice when the machine ran
+  out of memory, and that of pk_ffe was not started. The other pieces were
+  still running or not run. The logic that pk_mon, pk_ec and pk_adapt keep outside their
   submodules is in no piece.
 * The whole block (build 1_1_1, main at 51dfa12) was synthesized and timed
   without wires only (``make synth_sta``), with no failing path. It has not

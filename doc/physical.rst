@@ -70,9 +70,10 @@ covered by any piece. It is part of the whole-block synthesis only. The reset
 synchronizer and the glue of pk_dfe_top are small and are likewise left to the
 whole block.
 
-A detailed route of about 30,000 cells peaks at 8.4 GB and took 50 minutes on
-three threads of a loaded machine. At most two layouts should run at once on a
-24 GB machine that also builds top-level testbenches. The flow resumes a killed
+A detailed route of about 30,000 cells grows past 8 GB and had not finished
+after an hour on three threads of a loaded machine. At most two layouts should
+run at once on a 24 GB machine, and a large one only while no top-level
+testbench is being built. The flow resumes a killed
 run from the last step it finished, so make pnr can simply be started again.
 
 make synth_sta stops after synthesis and times the netlist with OpenSTA
@@ -232,8 +233,8 @@ Pieces that did not finish
    * - pk_dfe
      - 30,024
      - from 51dfa12. Setup slack 155.5 ps and hold 27.8 ps after global route.
-       The first detailed route was killed when the machine ran out of memory
-       after 50 minutes, and the second was still running.
+       The detailed route was killed twice when the machine ran out of
+       memory, after 50 and 60 minutes at a peak of 8.4 GB.
    * - pk_ffe
      - 32,541
      - from e1eb962. Setup slack 600.0 ps and hold 29.9 ps after global route.
@@ -242,13 +243,20 @@ Pieces that did not finish
      - 4,016
      - from dae2601. Stops in clock tree synthesis (RSZ-0060). After the clock
        tree 187 flops fail hold by up to 127.6 ps, all of them first-stage
-       registers loaded from input ports through little or no logic (mon_rmax_s1, mon_a1_mag_s1
-       and the like). The 20 ps minimum input delay sees none of the clock
-       insertion delay that these flops get. The hold repair stops at its
-       buffer limit of 889 buffers, 15 ps short.
-   * - pk_mon_prop, pk_mon_project, pk_lc, pk_seq, pk_mon_bank, pk_regs, pk_tr
+       registers loaded from input ports through little or no logic
+       (mon_rmax_s1, mon_a1_mag_s1 and the like). The 20 ps minimum input
+       delay sees none of the clock insertion delay that these flops get. The
+       hold repair stops at its buffer limit of 889 buffers, 15 ps short.
+   * - pk_mon_prop
+     - 16,832
+     - from dae2601. Setup slack 711.0 ps and hold 10.3 ps after the clock
+       tree. Still routing when these notes were written.
+   * - pk_lc, pk_seq
      - 
-     - queued in one ``make pnr_units`` from dae2601, still running
+     - from dae2601, still running when these notes were written
+   * - pk_mon_project, pk_mon_bank, pk_regs, pk_tr
+     - 
+     - queued in ``make pnr_units`` from dae2601 behind pk_mon_prop
    * - pk_ec_store, pk_adapt_sens, pk_adapt_lane
      - 
      - not started, for lack of time
