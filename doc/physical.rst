@@ -6,8 +6,8 @@ flow on the ASAP7 7.5-track RVT library. Yosys reads the RTL through the slang
 front end, flattens the design and maps it at the slow corner. The flow times
 it at the slow (WC) and the fast (BC) corner.
 
-The whole block is about 272,000 cells, far more than the flow routes in a
-working day on our machines, so the routed layout is made piece by piece from
+The whole block is about 272,000 cells, far more than the flow can route in
+one run on a 24 GB machine, so the routed layout is made piece by piece from
 one configuration and one SDC. A piece is a unit, or the submodule of a unit
 past 40,000 cells. The whole block is synthesized and timed before placement.
 
@@ -73,8 +73,8 @@ whole block.
 A detailed route of about 30,000 cells grows past 8 GB and had not finished
 after an hour on three threads of a loaded machine. At most two layouts should
 run at once on a 24 GB machine, and a large one only while no top-level
-testbench is being built. The flow resumes a killed
-run from the last step it finished, so make pnr can simply be started again.
+testbench is being built. The flow resumes a killed run from the last step it
+finished, so make pnr can simply be started again.
 
 make synth_sta stops after synthesis and times the netlist with OpenSTA
 (syn/sta.tcl) at both corners with an ideal clock and no wires. Only data pins
@@ -264,9 +264,10 @@ Pieces that did not finish
 Whole block
 ~~~~~~~~~~~
 
-The whole block in build 1_1_1 went through ``make synth_sta SYN_TOP=pk_dfe_top``
-from the RTL of main at 51dfa12. Slack is without wires and with an ideal
-clock, and hold is before the flow's repair.
+The whole block in build 1_1_1 was synthesized by ``make synth_sta
+SYN_TOP=pk_dfe_top`` from the RTL of main at 51dfa12, and the syn/sta.tcl of
+these notes timed the netlist at both corners. Slack is without wires and with
+an ideal clock, and hold is before the flow's repair.
 
 .. list-table::
    :header-rows: 1
@@ -294,8 +295,8 @@ clock, and hold is before the flow's repair.
    * - worst flop-to-port setup slack, WC
      - 1444.2 ps (rmax register to prdata)
 
-No path fails before placement. The APB read feedthrough is gone from main
-since 43fd122, where PRDATA and PSLVERR come from flops. The whole block was
+No path fails before placement. The APB read feedthrough is gone in main at
+43fd122, where PRDATA and PSLVERR come from flops. The whole block was
 not placed (``make synth``), because placement of 272,000 cells needs hours
 and more memory than the machine had free beside the layouts and the
 testbench builds. A synthesis of main at 43fd122 was started and stopped for
