@@ -218,6 +218,17 @@ laid out from. 51dfa12, e1eb962 and dae2601 carry the RTL of main at 51dfa12,
      - 0
      - 12 min
      - dae2601
+   * - pk_lc
+     - 4,419
+     - 299
+     - 574
+     - 883.0
+     - 15.5
+     - 1551.3
+     - 11.2
+     - 0
+     - 22 min
+     - dae2601
 
 Every routed piece has every net routed and both delays on every port.
 
@@ -249,11 +260,11 @@ Pieces that did not finish
        hold repair stops at its buffer limit of 889 buffers, 15 ps short.
    * - pk_mon_prop
      - 16,832
-     - from dae2601. Setup slack 711.0 ps and hold 10.3 ps after the clock
-       tree. Still routing when these notes were written.
-   * - pk_lc, pk_seq
+     - from dae2601. Setup slack 644.9 ps and hold 27.1 ps after global route.
+       In the detailed route when these notes were written.
+   * - pk_seq
      - 
-     - from dae2601, still running when these notes were written
+     - from dae2601, running when these notes were written
    * - pk_mon_project, pk_mon_bank, pk_regs, pk_tr
      - 
      - queued in ``make pnr_units`` from dae2601 behind pk_mon_prop
