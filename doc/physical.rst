@@ -6,8 +6,8 @@ flow on the ASAP7 7.5-track RVT library. Yosys reads the RTL through the slang
 front end, flattens the design and maps it at the slow corner. The flow times
 it at the slow (WC) and the fast (BC) corner.
 
-The whole block is about 272,000 cells, far more than the flow routes in a
-working day on our machines, so the routed layout is made piece by piece from
+The whole block is about 272,000 cells, far more than the flow can route in
+one run on a 24 GB machine, so the routed layout is made piece by piece from
 one configuration and one SDC. A piece is a unit, or the submodule of a unit
 past 40,000 cells. The whole block is synthesized and timed before placement.
 
@@ -70,10 +70,11 @@ covered by any piece. It is part of the whole-block synthesis only. The reset
 synchronizer and the glue of pk_dfe_top are small and are likewise left to the
 whole block.
 
-A detailed route of about 30,000 cells peaks at 8.4 GB and took 50 minutes on
-three threads of a loaded machine. At most two layouts should run at once on a
-24 GB machine that also builds top-level testbenches. The flow resumes a killed
-run from the last step it finished, so make pnr can simply be started again.
+A detailed route of about 30,000 cells grows past 8 GB and had not finished
+after an hour on three threads of a loaded machine. At most two layouts should
+run at once on a 24 GB machine, and a large one only while no top-level
+testbench is being built. The flow resumes a killed run from the last step it
+finished, so make pnr can simply be started again.
 
 make synth_sta stops after synthesis and times the netlist with OpenSTA
 (syn/sta.tcl) at both corners with an ideal clock and no wires. Only data pins
@@ -217,6 +218,17 @@ laid out from. 51dfa12, e1eb962 and dae2601 carry the RTL of main at 51dfa12,
      - 0
      - 12 min
      - dae2601
+   * - pk_lc
+     - 4,419
+     - 299
+     - 574
+     - 883.0
+     - 15.5
+     - 1551.3
+     - 11.2
+     - 0
+     - 22 min
+     - dae2601
 
 Every routed piece has every net routed and both delays on every port.
 
@@ -232,8 +244,8 @@ Pieces that did not finish
    * - pk_dfe
      - 30,024
      - from 51dfa12. Setup slack 155.5 ps and hold 27.8 ps after global route.
-       The first detailed route was killed when the machine ran out of memory
-       after 50 minutes, and the second was still running.
+       The detailed route was killed twice when the machine ran out of
+       memory, after 50 and 60 minutes at a peak of 8.4 GB.
    * - pk_ffe
      - 32,541
      - from e1eb962. Setup slack 600.0 ps and hold 29.9 ps after global route.
@@ -242,13 +254,20 @@ Pieces that did not finish
      - 4,016
      - from dae2601. Stops in clock tree synthesis (RSZ-0060). After the clock
        tree 187 flops fail hold by up to 127.6 ps, all of them first-stage
-       registers loaded from input ports through little or no logic (mon_rmax_s1, mon_a1_mag_s1
-       and the like). The 20 ps minimum input delay sees none of the clock
-       insertion delay that these flops get. The hold repair stops at its
-       buffer limit of 889 buffers, 15 ps short.
-   * - pk_mon_prop, pk_mon_project, pk_lc, pk_seq, pk_mon_bank, pk_regs, pk_tr
+       registers loaded from input ports through little or no logic
+       (mon_rmax_s1, mon_a1_mag_s1 and the like). The 20 ps minimum input
+       delay sees none of the clock insertion delay that these flops get. The
+       hold repair stops at its buffer limit of 889 buffers, 15 ps short.
+   * - pk_mon_prop
+     - 16,832
+     - from dae2601. Setup slack 644.9 ps and hold 27.1 ps after global route.
+       In the detailed route when these notes were written.
+   * - pk_seq
      - 
-     - queued in one ``make pnr_units`` from dae2601, still running
+     - from dae2601, running when these notes were written
+   * - pk_mon_project, pk_mon_bank, pk_regs, pk_tr
+     - 
+     - queued in ``make pnr_units`` from dae2601 behind pk_mon_prop
    * - pk_ec_store, pk_adapt_sens, pk_adapt_lane
      - 
      - not started, for lack of time
@@ -256,9 +275,10 @@ Pieces that did not finish
 Whole block
 ~~~~~~~~~~~
 
-The whole block in build 1_1_1 went through ``make synth_sta SYN_TOP=pk_dfe_top``
-from the RTL of main at 51dfa12. Slack is without wires and with an ideal
-clock, and hold is before the flow's repair.
+The whole block in build 1_1_1 was synthesized by ``make synth_sta
+SYN_TOP=pk_dfe_top`` from the RTL of main at 51dfa12, and the syn/sta.tcl of
+these notes timed the netlist at both corners. Slack is without wires and with
+an ideal clock, and hold is before the flow's repair.
 
 .. list-table::
    :header-rows: 1
@@ -286,8 +306,8 @@ clock, and hold is before the flow's repair.
    * - worst flop-to-port setup slack, WC
      - 1444.2 ps (rmax register to prdata)
 
-No path fails before placement. The APB read feedthrough is gone from main
-since 43fd122, where PRDATA and PSLVERR come from flops. The whole block was
+No path fails before placement. The APB read feedthrough is gone in main at
+43fd122, where PRDATA and PSLVERR come from flops. The whole block was
 not placed (``make synth``), because placement of 272,000 cells needs hours
 and more memory than the machine had free beside the layouts and the
 testbench builds. A synthesis of main at 43fd122 was started and stopped for
