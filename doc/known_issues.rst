@@ -10,105 +10,117 @@ fail it.
 Failing tests
 -------------
 
-Four top-level runs of timing recovery fail, all at -200 ppm or with slips
-at plus and minus 200 ppm. Every decision, soft value and error of these runs
-matches the reference model, and the latency checker sees the same constant
-as in every other run. They fail on the tests' own lock and integrator checks,
-because the loop pulls in too slowly at 200 ppm:
+* tr_cursor_slips (0_1_1 and 1_1_1) fails at cursor 0. The ch04 bank moved
+  from cursor 8 to cursor 0 leaves the eye closed, so the link stays in BLIND
+  and SYNC for 6,000 decisions with the loop integrator at the I_MAX clamp.
+  At cursor 24 lock holds through the slips of both signs from 3,000
+  decisions after lock. Every decision matches the model and the latency is
+  constant.
 
-* tr_acquire_slow (0_1_1 and 1_1_1). At -200 ppm the link locks early
-  (decision 451 on 0_1_1) while the loop integrator has reached only about
-  -40 ppm, and the integrator then moves with a time constant of about 512
-  decisions (KP 10, KI 19), so it stands at -64.7 ppm when the test checks it.
-  The test follows the former start-up (KI of 31 until SYNC, then 19, and no
-  FFE update before TRAIN), with which the loop cannot hold the far end's
-  frequency by the end of SYNC, because SYNC lasts about 31 decisions (at
-  most about 270). Once the FFE adapts it absorbs part of the phase error, and
-  the integrator moves only with what is left. A KI of 17 made tr_slip fail,
-  and holding the FFE fixed until DATA took the integrator to -186 ppm but
-  lost lock at decision 2,392.
-* tr_cursor_slips (0_1_1 and 1_1_1). At -200 ppm the phase error grows to
-  about 0.15 sample while the integrator crawls, and lock drops (cycle 34,948
-  on 1_1_1). With cursor 0 the link does not get past SYNC.
+The long runs of ``make test_top_long`` (outside CI) were run in part. Every
+decision of the runs below matched the model, with a latency of 48 + 16 K:
 
-The cause of the difference between the two signs and its fix, the loop gears
-and the reference-path anchor of the timing loop, are in the specification
-("Loop gears", "Anchor" and "Start-up with timing recovery") and in the RTL.
-With TR_GEAR and TR_ANCHOR at their reset values the loop behaves as before,
-so these tests, which still follow the former start-up, fail as before. They
-wait for the reference model of the gears and the anchor and for their
-rewrite to the new start-up.
-
-An error offset after lock that came with runs of equal training symbols, and
-dropped lock in tr_slip and tr_acquire_fast, was the test set-up. The timing
-tests left the long-tail sections off while the fixed banks were designed
-with them, so the baseline-wander correction alone met the channel's long
-tails and transformer high-pass. The tests now enable the three sections from
-N = 16, and tr_slip (both builds) and tr_acquire_fast on 1_1_1 pass.
-
-The long runs of ``make test_top_long`` (outside CI) were run in part:
-
-* ec_converge (1_0_1, seed 171) fails. Under double talk from the first symbol
-  the canceller misadjustment levels off at -23.0 dB from decision 58,000 on
-  (-22.5 dB with the former sign-sign update), and the hand-over needs about
-  -30 dB, so the link stays in TRAIN. Model and RTL agree. The span is not the
-  limit: the echo beyond the 96 taps is 62 to 65 dB below the echo. The cause
-  is the sign of the raw residual while the far end sends the two-level
-  training. On one T/2 phase its eye is open (only 1 sample in 10,000 lies
-  within 0.02 of zero), so the far end alone decides the sign of the residual
-  and the update barely pulls toward the echo path, whatever the step. A
-  float64 sign-error model of the same set-up levels off at -22.7 dB, and at
-  -33 dB with a Gaussian or PAM-8 far end of equal power. A silent lead-in, as
-  the CI run uses, reaches -42 dB. Taking the sign from the equalizer error, or
-  training in PAM-8, would remove the floor.
-* ec_tx_faults (1_0_1, seed 173) passed on the sign-sign build and has not
-  been run with the sign-error update. tr_acquire_fast (0_1_1, seed 182)
-  passed. tr_drift (0_1_1, seed 186) kept the FFE tap centroid between 9.137
-  and 9.156 taps and the cursor word fixed over 101,000 decisions and 79 slips,
-  but was stopped before its verdict. The other long runs were not run.
+* tr_cold_m200 and tr_cold_p200 (0_1_1, ch04) locked at decision 68,110 for
+  both signs of the offset and held lock over the next 40,000 decisions.
+* tr_drift (0_1_1) ran 50,754 decisions instead of its full length, with the
+  FFE centroid between 9.094 and 9.156 taps against 9.156 at the end of
+  TRAIN, over 22 slips.
+* ec_err_cold (1_0_1) locked 69,904 decisions after release with the far end
+  talking from the first symbol, on the canceller that formed its filtered
+  levels in cycle b_(i+1) - 1, before the change to cycle b_i + 1.
+* Not run: the five tr_settle runs (which check the integrator to 20 ppm from
+  decision 30,000 on), tr_cold on 1_1_1, tr_slip_tails, tr_cursor_slips on
+  1_1_1 with its new lock watch, ec_err_cold_fast and ec_err_cold_slow
+  (1_1_1 at +/-200 ppm), ec_err_restart, ec_err_drift, the long ec_tx_faults
+  with the symbol-error source, and the long ec_converge.
 
 Missed or unmeasured targets
 ----------------------------
 
-* Echo canceller convergence from reset under double talk, followed by the
-  start-up to lock, is not shown. ec_converge in CI lets the far end stay
-  silent for 3,000 decisions before it starts, and the long run under double
-  talk throughout does not lock (above).
-* Timing recovery acquisition from -200 ppm, and the slips between the cursor
-  and the newest tap at 200 ppm, are not shown (the failing runs above).
-  Acquisition from a phase offset (tr_acquire_phase, build 0_1_1), from
-  +200 ppm (tr_acquire_fast) and slips at full ppm with the tail sections on
-  (tr_slip) pass, the last two in both timing builds.
-* The routed layout is incomplete. Of the pieces of ``make pnr_units``, only
-  those in the table of the physical design notes were routed, with every net
+* Timing recovery does not hold the phase on the worst lines from a cold
+  start (design review V1). In the float64 timing model (``make
+  float_timing``) ch17, ch22 and ch33 near the requirement's noise level run
+  the loop integrator to the 400 ppm clamp at 0 and -200 ppm, and ch22 also
+  at +200 ppm, and TRAIN loses its reference alignment. The hold of the loop
+  until the MSE shows an open eye and the error gate (TR_ANCHOR.HOLD and
+  GATE) did not fix it, and the cause at -200 ppm is not found. ch04 passes at
+  all three offsets. The acquisition from -200 ppm is shown at the top level
+  on ch04 only.
+* The loop does not hold the far end's frequency by the end of SYNC, as the
+  architecture asks. In tr_cold_m200 and tr_cold_p200 the integrator stood at
+  -322.0 and +144.2 ppm at the end of SYNC, and settled during TRAIN.
+* TR_ANCHOR.HOLD and GATE are in the specification and the RTL, and in the
+  unit test of pk_tr, but not in the reference model. The top-level timing
+  tests run with both at 0 and with the loop values that came before them
+  (TR_CFG 0x0001_170A, TR_GEAR 0x0001_110A, TR_ANCHOR 0x0001_0004), not with
+  those of "Start-up with timing recovery". With the new values ch04 at 0 ppm
+  ends at an MSE of 0.066 against 0.056 in the float64 model.
+* The 20 ppm settling tolerance of the integrator is checked only by the long
+  tr_settle runs, which have not been run. The short runs in CI print it.
+* Accuracy of the timing builds at +200 and -200 ppm against the float64
+  timing model has not been run.
+* Echo canceller convergence with the far end talking from the first symbol
+  is shown on 1_0_1 only (ec_err_cold above), not on 1_1_1 at +/-200 ppm. The
+  restart under PAM-8 data (bound of 4,000 decisions proposed, 1,446
+  measured in an earlier form of ec_err_switch) and the drift of the echo
+  path have not been run in their own tests.
+* In ec_err_switch (1_0_1, fixed banks, a 32-decision AGC) the residual source
+  reaches only -8.4 dB of coefficient misadjustment before the switch, and
+  the symbol-error gears then bring it to -13.9 dB. The link locks at
+  decision 8,784, but in a run to decision 16,000 lock dropped within 200
+  decisions and did not return (MSE 0.19 to 0.39 against THR_LOCK_OFF 0.25).
+  The CI test checks the switch and the lock and reports whether lock holds.
+* After the switch the coefficient misadjustment levels off (-17.4 dB in
+  ec_err_cold), because the symbol error does not see the part of the echo
+  that the FFE does not pass, and that part can drift with sign noise. The
+  tests check it against -10 dB. The misadjustment at the slicer is not
+  measured at the top level.
+* ``make convergence`` locks on ch33 at symbol 75,694 from the cold start,
+  within the 150,000 symbols of the target, but drops lock once before symbol
+  200,000 (after symbol 88,618 with THR_LOCK_OFF 0x4000 and after symbol
+  100,361 with 0x6000), where the float64 model holds lock. The RTL sees error
+  bursts that lift the 256-decision MSE above 0.375 while it averages about
+  0.12. Their cause has not been analysed.
+* ``make accuracy_cold`` was run on 4 of the 40 channels (ch00 to ch03, each
+  within 0.05 dB of the float64 cold start).
+* The convergence run on the product build 1_1_1 with echo, the far end
+  talking from the first symbol and +/-200 ppm has not been run.
+* The routed layout is incomplete. Of the pieces of ``make pnr_units`` only
+  pk_seq_strobe, pk_mon_recip and pk_lc were routed, each with every net
   routed, no DRC violation and positive slack at both corners. pk_mon_region
   stops in clock tree synthesis, because its input registers fail hold by up
   to 127.6 ps once the clock tree is built and the flow's hold repair reaches
   its buffer limit. The 20 ps minimum input delay of the constraints does not
   include the clock insertion delay that the launching flop next to the piece
   would see. pk_dfe and pk_ffe were positive at both corners after global
-  route, but the detailed route of pk_dfe was killed twice when the machine ran
-  out of memory, and that of pk_ffe was not started. The other pieces were
-  still running or not run. The logic that pk_mon, pk_ec and pk_adapt keep outside their
-  submodules is in no piece.
-* The whole block (build 1_1_1, main at 51dfa12) was synthesized and timed
-  without wires only (``make synth_sta``), with no failing path. It has not
-  been placed, routed or timed with a clock tree, so its reset recovery and
-  removal are not checked.
+  route, but the detailed route of pk_dfe ran out of memory twice. The other
+  pieces were not finished. The logic that pk_mon, pk_ec and pk_adapt keep
+  outside their submodules is in no piece.
+* The whole block (build 1_1_1) was synthesized and timed without wires only,
+  from main before the registered APB read, the timing anchor and the
+  symbol-error canceller. It has not been placed, routed or timed with a
+  clock tree, so its reset recovery and removal are not checked. The
+  registered APB read has not been timed.
 * ``make gate_test`` has not been run to the end, for lack of memory beside the
-  layouts. ``make gate_x`` passed on the netlist of main at 51dfa12, before
-  the test-mode pin and the registered APB read.
+  layouts. ``make gate_x`` passed on a netlist from before the test-mode pin
+  and the registered APB read.
 
 Design limits
 -------------
 
-* The cold start reaches lock on ch33 within the 150,000 symbols of the
-  target, but after the first lock the MSE stays near the lock thresholds
-  (21.19 dB against about 24 dB after a warm start at the same noise), so lock
-  drops and returns. The float64 model shows 11 lock drops by symbol 100,000
-  and 32 by 150,000, and 362 symbol errors in the 10,000-symbol window. The far
-  end must send the PRBS for about 76,000 symbols. The cold start is measured
-  in RTL on ch33 (seeds 133 and 134) and ch04 only.
+* The cold start ends about 1 dB below a warm start on ch33 (22.54 against
+  23.65 dB in the float64 model at symbol 200,000), a median 1.3 dB across the
+  set and up to 2.3 dB on ch09. The excess lies in FFE directions whose
+  eigenvalues are near the noise floor (gain above the signal band, and
+  post-cursor work the FFE took on while the DFE was held in BLIND), which
+  LMS leaves only over 10^5 to 10^6 symbols.
+* The far end must send at least 100,000 PRBS symbols for a cold start.
+* The warm runs keep MSE_CFG.SHIFT 6 and THR_LOCK_OFF 0x4000. With them the
+  warm start drops lock 12 times by symbol 200,000 on ch33 at 24 dB in the
+  float64 model. The cold start uses SHIFT 8 and 0x6000.
+* THR_BLIND 0x80000 gives 0.5 dB more on ch33 in the float64 model, but 18
+  PRBS seeds are dropped before one holds, which risks a sync on the wrong
+  shift, so it was not adopted.
 * The biquad input shift TAIL_CFG.BQ_SHIFT (0 to 15) extends the range of the
   biquad state and sensitivities (design review N4). In tail_bq_shift (double
   root 0.998, zero gain) the sensitivities saturate on 871 of 1,000 symbols at
@@ -116,17 +128,19 @@ Design limits
   PAM-8 decisions still saturates on about 70 % of symbols at a double root of
   0.999 with a shift of 15, so merged roots between about 0.998 and the default
   rmax (1 - 2^-12) remain beyond the range of the sensitivities.
-* The cold start of the timing builds with every tap adapting (TR_GEAR and
-  TR_ANCHOR on) is shown only in the float64 timing model (``make
-  float_timing``), not yet at the top level, where the timing tests keep the
-  whole DFE fixed and, without the anchor, the cursor FFE tap and b1 stay
-  held. In the float64 model the loop holds the phase from BLIND on, but the
-  integrator is still up to 130 ppm off at the end of SYNC and settles within
-  20 ppm only after up to 26,000 decisions, where the architecture asks that
-  the loop hold the far end's frequency before the FFE adapts in TRAIN. The
-  acquisition gear cannot take up the offset in AGC, because the single
-  cursor tap leaves the eye closed, and the blind FFE moves the zero of the
-  equalized detector while it opens the eye.
+* pk_ec pairs each decision with the cursor emissions of pk_tr in order. A
+  decision with no emission before it would shift the half-sample bit of
+  every later decision until restart.
+* The echo regressor takes the sample nearest each interpolant (up to half a
+  sample off) and coarse copies of the FFE taps. In the unit test 94 to 96 of
+  the 96 signs match the exact path.
+* A counter clears whole on a write, so counts made between a read and the
+  clearing write are lost. EVENT and ALARM_CAUSE clear only the bits written
+  back (design review U2).
+* The unit test of pk_tr passes in its present order. With t_restart_mid run
+  after t_hold_gate, so that its random restarts fall elsewhere, the checker
+  assertion a_ref_formed (a decision before the cursor interpolant of its
+  symbol is formed) fired once. The cause has not been investigated.
 * A one-tap start with a looser PRBS mismatch limit (TRAIN_CFG.MISMATCH of 96)
   can synchronize to the wrong shift of the PRBS, so the limit must stay near
   the value the specification gives.
@@ -176,14 +190,15 @@ Verification gaps
 * The sequencer bound (seq_live) holds up to the first lock and for non-zero
   budgets only. After the first lock the DATA budget stops by design, and a
   zero budget has no limit.
-* The mutant rows of logic added after the draw (M32 to M34, M40, M41, M50 to
-  M54) were chosen by hand on that logic, not drawn by ``dv/mutants/draw.sh``.
+* The mutant rows of logic added after the first draw (M32 to M34, M40, M41,
+  M50 to M54) were chosen by hand on that logic. The rows M55 to M59 were
+  drawn by ``dv/mutants/draw.sh`` from the lines of pk_regs, pk_ec and pk_tr
+  changed since, and no row was drawn for the monitor's bank module, whose
+  lines moved without change.
 
 Design notes for review
 -----------------------
 
-* The reset synchronizer has no test-mode bypass, so scan cannot control the
-  asynchronous resets.
 * The FFE interpolant buffer (64 x 16 bits) and the echo coefficient store
   (192 x 24 bits) are flop arrays behind their wrappers. The FFE buffer needs
   four reads per cycle and the echo store six reads and six writes, and the

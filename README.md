@@ -24,15 +24,21 @@ APB4 ◄─► pk_regs (shadow bank S) ◄─► pk_mon (banks A, P, C, G) ─�
 - Strobe supervisor with fixed sample and transmit grids, dropped off-grid
   strobes, zero-filled missing samples and watchdogs on both strobes.
 - Echo canceller (`EC_ENABLE = 1`) with 96 shift-and-add taps per T/2 phase,
-  the estimate over past transmit symbols precomputed, sign-error LMS with
-  three gears, and a coefficient window that lands writes at transmit
+  the estimate over past transmit symbols precomputed, and sign-error LMS
+  that adapts on the raw residual until a programmed point in the start-up
+  and then on the symbol error, with a regressor of transmit levels filtered
+  by the FFE taps, so it converges while the far end talks. Each error
+  source has three gears, and a coefficient window lands writes at transmit
   boundaries.
 - Line conditioner with digital AGC and decision-directed baseline-wander
   correction.
 - Timing recovery (`TR_ENABLE = 1`) with a cubic Farrow interpolator and its
   one-sided form, an NCO whose wrap gives basepoint advances of 0, 1 or 2,
   Mueller-Muller detector and PI loop over +/-400 ppm, slips counted and
-  absorbed at constant latency.
+  absorbed at constant latency. The loop switches from an acquisition to a
+  tracking gear in hardware, and a second detector on the cursor interpolant
+  anchors the phase to the line, so every FFE and DFE tap adapts in the
+  timing builds.
 - 32-tap T/2 FFE on four time-shared multipliers, taps addressed by
   interpolant number.
 - 16-tap DFE that closes its loop on a PAM-8 level select and one add, two
@@ -49,10 +55,12 @@ APB4 ◄─► pk_regs (shadow bank S) ◄─► pk_mon (banks A, P, C, G) ─�
   a programmed number of failed predictions and either polarity, and training
   to data, with budgets in clock cycles, MSE and SNR estimation, lock with
   hysteresis and masked sticky alarm causes. The block starts cold from a
-  single cursor tap.
-- APB4 slave with zero wait states, the register map of the specification and
-  a C header in `sw/include/pk_dfe_regs.h`. The decision ports, lock and alarm
-  come straight from flops.
+  three-tap low-pass FFE bank and a reset AGC gain.
+- APB4 slave with zero wait states whose read is decoded at the end of the
+  setup phase, so PRDATA and PSLVERR come from flops, the register map of the
+  specification and a C header in `sw/include/pk_dfe_regs.h`. The decision
+  ports, lock and alarm come straight from flops.
+- A test_mode input that bypasses the reset synchronizer for scan.
 
 The shipped builds, named EC_ENABLE, TR_ENABLE and BIQUAD_ENABLE, are
 `0_0_1`, `0_0_0`, `1_0_1`, `0_1_1` and `1_1_1`. `doc/known_issues.rst` lists
@@ -77,11 +85,12 @@ what does not work yet.
 
 ## Running
 
-The test command is `make lint elab test mutants coverage`. `.ci/run` installs SciPy
-with pip and ccache with apt, and runs these targets in one make on every core
-of the machine, the five top-level builds first. They need Verilator 5.052,
-slang, Yosys with read_slang, GNU make, flock, gcc and Python 3 with NumPy and
-SciPy. Without ccache the builds run uncached.
+The test command is `make lint elab test mutants coverage` followed by `make
+formal`. `.ci/run` installs SciPy with pip and ccache with apt, runs the first
+five targets in one make on every core of the machine, the five top-level
+builds first, and then the proofs on their own. They need Verilator 5.052,
+slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, GNU make,
+flock, gcc and Python 3 with NumPy and SciPy. Without ccache the builds run uncached.
 
 | target | what it does |
 |---|---|
@@ -90,9 +99,12 @@ SciPy. Without ccache the builds run uncached.
 | `make test` | unit tests, top-level tests of every build and the short accuracy and convergence runs, fixed seeds, assertions on, random initial state |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make coverage` | merges the coverage databases of every test run and reports line and branch coverage of the RTL per unit and the cover points of the test plan (`COVERAGE=0` builds without coverage) |
-| `make accuracy`, `make convergence` | the full target runs against the float64 tables, outside CI |
+| `make formal` | SymbiYosys proofs of the monitor's region, the atomic bank swap and the sequencer's bound, at reduced widths |
+| `make accuracy`, `make accuracy_cold`, `make convergence` | the full target runs against the float64 tables from a warm and from a cold start, outside CI |
+| `make float_timing`, `make float_echo` | the float64 models of the timing loop and of the echo canceller's update |
 | `make test_top_long` | the long echo and timing runs, outside CI |
-| `make synth`, `make pnr` | the stock OpenROAD flow on ASAP7 (see `doc/physical.rst`) |
+| `make synth`, `make pnr`, `make pnr_units` | the stock OpenROAD flow on ASAP7, the whole block or one piece (`SYN_TOP`), or every piece in turn (see `doc/physical.rst`) |
+| `make gate_x`, `make gate_test` | the synthesized netlist of build 1_1_1 leaving reset from X in Icarus, and one top-level test on it |
 | `make synth_sta` | the flow's synthesis and an OpenSTA check of the netlist at the slow corner, before placement |
 | `make cases`, `make float_tables` | regenerate the channel set, coefficient banks and float64 tables |
 
