@@ -538,17 +538,17 @@ Let R be rmax in U22F22 (RMAX register) and p1, p2, a1, a2 the stored words
 (S24F22). The region test is exact integer arithmetic on these values, with
 every product kept at full width:
 
-* first-order sections: |p1| <= R and |p2| <= R;
-* biquad (only when BIQUAD_ENABLE = 1): |a2| * 2^22 < R^2 and
-  |a1| * R < R^2 + a2 * 2^22.
+* first-order sections: \|p1\| <= R and \|p2\| <= R;
+* biquad (only when BIQUAD_ENABLE = 1): \|a2\| * 2^22 < R^2 and
+  \|a1\| * R < R^2 + a2 * 2^22.
 
 A set passes when all conditions hold. The monitor keeps INV = floor(2^44 / R),
 computed without a divide operator when rmax changes. Projection, applied to a
 set that failed:
 
-#. p1 and p2: a value with |p| > R becomes sign(p) * R.
-#. a2: if |a2| * 2^22 >= R^2, a2 becomes sign(a2) * (ceil(R^2 / 2^22) - 1).
-#. a1: if |a1| * R >= R^2 + a2 * 2^22 (with a2 already projected), |a1| becomes
+#. p1 and p2: a value with \|p\| > R becomes sign(p) * R.
+#. a2: if \|a2\| * 2^22 >= R^2, a2 becomes sign(a2) * (ceil(R^2 / 2^22) - 1).
+#. a1: if \|a1\| * R >= R^2 + a2 * 2^22 (with a2 already projected), \|a1\| becomes
    max(0, R + floor(a2 * INV / 2^22) - 2), keeping the sign of a1. The value
    can fall below zero only with a2 at its negative bound, where a1 = 0 passes.
 #. The projected set is tested again. It passes or fails as a whole.
@@ -656,7 +656,7 @@ below). Samples 0 and 1 have no earlier
 sample of their phase, so echo_0 = echo_1 = 0. A missing ADC sample has
 r_m = 0, makes no update and does not saturate.
 
-The products are shift-and-add, because |t| <= 7. Once the transmit grid is
+The products are shift-and-add, because \|t\| <= 7. Once the transmit grid is
 set it delivers one symbol every 32 cycles, so symbol i_m is the only one that
 can arrive after the update of sample m - 2 has started. The canceller sums the
 other 95 terms ahead of the strobe and adds the newest term in the subtract
@@ -691,8 +691,8 @@ with sgn(0) = 0 and s the step shift of the gear of sample m. With the residual
 source err_m = r_m and g_m[j] = t(i_m - j), the level of the symbol (0 for a
 missing symbol). With the symbol-error source err_m = dec_error of the symbol
 chosen for sample m and g_m[j] is -1, 0 or 1 (see "Symbol-error regressor").
-The change is in LSBs of h (2^-23), so a tap moves by |g| * 2^-(s + 8), from
-7 * 2^-8 at s = 0 down to 2^-23 for |g| = 1 at s = 15. The product is formed
+The change is in LSBs of h (2^-23), so a tap moves by \|g\| * 2^-(s + 8), from
+7 * 2^-8 at s = 0 down to 2^-23 for \|g\| = 1 at s = 15. The product is formed
 by shift and add, and the sum saturates to the S24F23 range before it is
 stored. The taps are updated six at a time. The update of taps 6q to 6q + 5
 (q = 0..15) lands at the clock edge that ends cycle a_m + 2 + q, and
@@ -714,7 +714,7 @@ and LEN1 from EC_ERR_GEAR. FREEZE holds c_m, so adaptation resumes in the gear
 it left. Clearing ADAPT_EN starts the schedule of the source in force again
 from gear 0.
 
-With the residual source a tap moves |t| steps per update, 4 on average over
+With the residual source a tap moves \|t\| steps per update, 4 on average over
 the PAM-8 levels, so its mean movement is about two shifts above the step of
 its gear. With the symbol-error source it moves one step.
 
@@ -1014,7 +1014,7 @@ A_agc, U24F16) and w the BLW estimate (S24F18):
 The power detector P_agc (U24F18) and the gain integrator then update with u,
 so the gain of sample m + 1 includes the update of sample m:
 
-    P_agc = P_agc + floor(((|u| * 2^8) - P_agc) / 2^6)
+    P_agc = P_agc + floor(((\|u\| * 2^8) - P_agc) / 2^6)
     A_agc = usat(A_agc + floor((AGC_TARGET * 2^8 - P_agc) / 2^s), 24)
 
 where the new P_agc is used and s is the AGC gear shift: AGC_GEAR.SH0 for the
@@ -1145,7 +1145,7 @@ mu = 0.4, above the default THR_LOCK_OFF, while a bank trained over the whole
 range of mu stays near 0.04 LU^2. Note that mu follows the line. When the ADC
 samples fall a fraction f of a sample after the instants a bank was trained
 for, the loop settles at mu = 1 - f, and a frequency offset moves mu through
-every value once per 1/|offset| samples (5,000 samples at 200 ppm). With fixed
+every value once per 1/\|offset\| samples (5,000 samples at 200 ppm). With fixed
 FFE coefficients, timing recovery therefore needs a bank trained over the
 whole range of mu, or, without a frequency offset, one trained at the fraction
 where the loop settles. Otherwise the FFE must track in DATA
@@ -1221,7 +1221,7 @@ decisions are probably wrong.
   release is decided for every symbol whatever TR_CFG.EN is, and it is never
   undone before restart.
 * Error gate. With TR_ANCHOR.GATE = G not zero, symbol k is gated when
-  |z_k - D(k) * 2^16| > G * 2^8, with z_k in its S24F16 units and G a U12F8
+  \|z_k - D(k) * 2^16\| > G * 2^8, with z_k in its S24F16 units and G a U12F8
   magnitude in LU. With G = 0 no symbol is gated.
 
 Held and gated symbols still advance the detector history (z, D and r), so the
@@ -1556,6 +1556,8 @@ symbol k (see "Sequencer"):
      - L(d8)
      - L(d8)
 
+The error and the port values are
+
     e_k      = sat(z_k - r_k * 2^16, 24)                   (S24F16)
     dec_soft = sat(rnd(z_k, 8), 12)
     dec_error = sat(rnd(e_k, 8), 12)
@@ -1701,7 +1703,7 @@ symbol k takes TR_ANCHOR.EN as it stands in the dec_strobe cycle of symbol k.
 A symbol for which at least one word is updated makes a proposal. A symbol
 makes none when no group is updated and in these cases:
 
-* Freeze: when FREEZE.THR is not zero and |e| > FREEZE.THR, symbol k and the
+* Freeze: when FREEZE.THR is not zero and \|e\| > FREEZE.THR, symbol k and the
   FREEZE.HOLD decisions after it make no proposal. A later error above the
   threshold starts the hold again.
 * Slip: when the window of symbol k + 2 opens 16 cycles after the window of
@@ -2321,7 +2323,7 @@ ignore writes. No register clears on read, and a read changes no state.
      - EC_CFG
      - RW
      - 0
-     - [0] ADAPT_EN, [1] FREEZE, [7:4] SH0, [11:8] SH1, [15:12] SH2 (step |t| * 2^-(SH + 8)), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
+     - [0] ADAPT_EN, [1] FREEZE, [7:4] SH0, [11:8] SH1, [15:12] SH2 (step \|t\| * 2^-(SH + 8)), [23:16] LEN0, [31:24] LEN1 (gear lengths in units of 1024 updated samples)
    * - 0x0C0
      - TR_CFG
      - RW

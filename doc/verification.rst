@@ -822,7 +822,7 @@ CPU time, on the 8-core machine shared with other builds.
      - 29 s, cover 22 s
 
 The region property is the test of the specification on the loop values:
-|p1|, |p2| <= rmax, |a2| < rmax^2 and |a1| rmax < rmax^2 + a2, all in integers
+\|p1\|, \|p2\| <= rmax, \|a2\| < rmax^2 and \|a1\| rmax < rmax^2 + a2, all in integers
 with every product at its full width. It covers every way a pole set reaches
 A: a proposal that passes, is projected or is rejected, a commit, a
 rollback, an rmax change with its projected or zeroed copies, and a restart.

@@ -117,18 +117,26 @@ not measured (see `doc/known_issues.rst`).
 | figure | measured | requirement | target |
 |---|---|---|---|
 | latency, every decision of every top-level run | 48 + 16 K cycles after the cursor basepoint in all five builds, including runs with slips | at most 48 + 16 K, one constant | `make test` (test_top) |
-| decisions, soft values and errors against the reference model | every decision of the 60 top-level runs bit-exact; 56 runs pass, the 4 failing timing recovery runs fail on their own lock and integrator checks and are listed in `doc/known_issues.rst` | bit-exact | `make test` (test_top) |
+| decisions, soft values and errors against the reference model | every decision of every top-level run bit-exact; tr_cursor_slips (0_1_1, 1_1_1) fails its own lock check at cursor 0 and is listed in `doc/known_issues.rst` | bit-exact | `make test` (test_top) |
 | accuracy, short run on ch04 | 31.05 dB against 30.96 dB for the float64 model, bit-exact | within 0.5 dB on 36 of 40 channels | `make test` (test_accuracy_short) |
-| accuracy over the 40-channel set | 40 of 40 channels within 0.5 dB (largest difference 0.12 dB, ch08), every run bit-exact | within 0.5 dB on 36 of 40 channels | `make accuracy` |
-| convergence, short run on ch33 from a warm start | lock at symbol 4,691, as the float64 model | | `make test` (test_convergence_short) |
-| convergence on ch33 at the noise where the float64 model reaches 24 dB, from a cold start (one cursor tap, reset AGC gain) | lock at symbol 75,161 (75,169 after reset), float64 model 76,060; SNR 21.19 dB over symbols 90,000 to 100,000 (float64 20.94 dB); bit-exact | within 150,000 symbols from reset | `make convergence` |
-| unit tests | FFE 1,301; DFE and tails 44,119 per build; adaptation 257,432, 259,879 and 249,166; echo canceller 1,082,498 and 42; timing recovery 16; line conditioner 487,997; monitor 52; registers 22 per build; sequencer 15,339,110; channel model 4,921 checks; 0 failed | | `make test` |
-| line and branch coverage of the RTL over the CI runs | lines 2,850 of 2,850, branches 811 of 820 (98.9 %), 64 of 64 cover points, on the tree of commit c7a35a4 (see `doc/verification.rst`) | 90 % of lines and of branches | `make coverage` |
-| mutants | 40 of 40 killed (20 in control logic, 20 in data paths), none waived | 30 drawn, at most 2 waived | `make mutants` |
-| size after synthesis, build 1_1_1, RTL before the sign-error canceller update and the biquad input shift | 272,542 cells, 26,895 flops | | `make synth` |
-| setup slack at the slow corner before placement, same netlist | no failing path; worst slack 360 ps (APB read data), 1,001 ps flop to flop; the units synthesized on their own from later RTL also meet 3.0 ns (see `doc/physical.rst`) | no negative slack | `make synth_sta` |
-| setup and hold slack after placement, same netlist, worst of the WC and BC corners | setup +0.86 ps on the APB read feedthrough (paddr to prdata, 900 ps of input and of output delay), +415 ps flop to flop; hold +31.1 ps; 284,669 instances | no negative slack | `make synth` |
-| CI run (`bash .ci/run`) on a clean clone on this 8-core machine, with a placement run on three threads beside it | 13 minutes 39 seconds wall-clock, 83 CPU minutes | aims at 10 minutes | `.ci/run` |
+| accuracy over the 40-channel set, warm start | 40 of 40 channels within 0.5 dB (largest difference 0.12 dB, ch08), every run bit-exact, measured before the cold start-up changed | within 0.5 dB on 36 of 40 channels | `make accuracy` |
+| accuracy over the 40-channel set, cold start | ch00 to ch03 run, each within 0.05 dB of the float64 cold start, bit-exact; 36 channels not run | within 0.5 dB on 36 of 40 channels | `make accuracy_cold` |
+| convergence on ch33 from the cold start, at the noise where the float64 model reaches 24 dB | lock at symbol 75,694 (75,702 after reset), float64 model 75,714; one lock drop, after symbol 100,361; 22.45 dB over symbols 190,000 to 200,000 (float64 22.54 dB); bit-exact | lock within 150,000 symbols of reset, no drop to 200,000 | `make convergence` |
+| short cold start on ch04 | lock at symbol 6,808 (float64 6,731), no lock drop, bit-exact | lock, no drop | `make test` (test_convergence_cold_short) |
+| echo canceller cold start with the far end talking from the first symbol, ch27, echo 9 dB above the far end, build 1_0_1 | switch at decision 3,071, lock 69,904 decisions after release, bit-exact over 70,512 decisions, on the canceller before its filtered levels moved to cycle b_i + 1 | lock within 150,000 symbols | `make test_top_long` (ec_err_cold) |
+| echo canceller switch and lock on fixed banks, build 1_0_1 | switch at decision 1,055, lock at 8,784, bit-exact over 9,645 decisions | | `make test` (ec_err_switch) |
+| echo canceller slicer misadjustment, float64 model, ch33, ch17 and ch27, far end talking from the first symbol | below -30 dB by symbol 9,000 at every interpolator fraction from 0 to 0.95 and at +/-200 ppm; -42.9 to -53.0 dB at symbol 30,000 | about -30 dB for the hand-over | `make float_echo` |
+| timing cold start of build 0_1_1 on ch04 at +/-200 ppm, every group adapting | lock at decision 68,110 for both signs, no lock drop over the next 40,000 decisions, bit-exact | lock within 150,000 symbols | `make test_top_long` (tr_cold_m200, tr_cold_p200) |
+| timing acquisition from +/-200 ppm, warm start | lock at decision 404 (0_1_1) and 409 (1_1_1) at -200 ppm, 1,202 and 1,328 at +200 ppm, bit-exact | | `make test` (tr_acquire_slow, tr_acquire_fast) |
+| slips at full ppm with every group adapting | 5 slips at -200 ppm (0_1_1) and 6 at +200 ppm (1_1_1), no lock drop | no lock drop, constant latency | `make test` (tr_slip_tails_m200, tr_slip_tails_p200) |
+| FFE centroid at +200 ppm, every group adapting | 9.094 to 9.156 taps against 9.156 at the end of TRAIN over 50,754 decisions (the run was shortened) | within 0.5 tap | `make test_top_long` (tr_drift) |
+| timing cold start on the worst lines, float64 model | ch17, ch22 and ch33 lose the phase at 0 and -200 ppm; ch04 settles within 20 ppm at all three offsets | lock from a cold start on the worst channel | `make float_timing` |
+| formal proofs | region of A, C and G at 6-bit poles (k-induction, k = 16), atomic bank swap (k = 4) and the sequencer's bound (k = 4) at full width, all proven | proofs at reduced widths | `make formal` |
+| mutants | see `doc/verification.rst`; rows M55 to M59 drawn for the lines changed since the last draw | 30 drawn, at most 2 waived | `make mutants` |
+| size after synthesis, build 1_1_1, main before the registered APB read, the timing anchor and the symbol-error canceller | 272,200 cells, 27,227 flops | | `make synth_sta` |
+| slack before placement, same netlist, no wires | setup 361.0 ps at WC and 789.4 ps at BC; hold 30.3 and 23.7 ps before repair | no negative slack | `make synth_sta` |
+| routed pieces | pk_seq_strobe, pk_mon_recip and pk_lc: every net routed, no DRC violation, positive setup and hold at WC and BC; pk_mon_region fails hold in clock tree synthesis; the other pieces did not finish | every net routed, no DRC, no negative slack | `make pnr_units` |
+| netlist from X in Icarus | every control output known through reset, BUILD read correct, on the netlist before the test-mode pin | | `make gate_x` |
 
 ## Documents
 
