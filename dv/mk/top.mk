@@ -10,8 +10,8 @@ TOP_TB_DEPS := $(TOP_TB) $(wildcard dv/model/*.svh) dv/tb/pk_tb_lib.svh $(wildca
 	dv/mk/top.mk $(COV_DEPS)
 TOP_JOBS ?= 2
 VERILATE_LOCK ?= $(TOP_BUILD)/verilate.lock
-VERILATE_SLOTS ?= 2
-VERILATE_MEM_KB ?= 12000000
+VERILATE_SLOTS ?= 1
+VERILATE_MEM_KB ?= 17000000
 TOP_OPT ?= -O1
 TOP_BIG_CPP_KB ?= 4000
 TOP_VFLAGS = --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
@@ -84,10 +84,10 @@ top_bin = $(TOP_BUILD)/b$(1)/Vpk_tb_top
 # The defines select the build, so every configuration has its own object folder and a
 # change of the RTL or the testbench rebuilds each configuration once.
 #
-# Verilator needs about 5 GB for this testbench, so at most VERILATE_SLOTS generation steps
-# run at once over all trees that share VERILATE_LOCK. A further one starts only while
-# VERILATE_MEM_KB is free, room for itself and for a step that started just before and has
-# not grown yet.
+# Verilator needs up to 16 GB for this testbench with coverage, so at most VERILATE_SLOTS
+# generation steps (one unless raised) run at once over all trees that share VERILATE_LOCK.
+# A further one starts only while VERILATE_MEM_KB is free, room for itself and for a step
+# that started just before and has not grown yet.
 top_locks = $(wordlist 1,$(VERILATE_SLOTS),$(VERILATE_LOCK) $(patsubst %,$(VERILATE_LOCK).%,1 2 3 4 5 6))
 
 # The test tasks are inlined into one coroutine of about 18 MB of C++, which takes gcc over ten
