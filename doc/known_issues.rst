@@ -155,11 +155,13 @@ Verification gaps
 * The exact cycle of an rmax change, of an automatic restart and of the AGC
   freeze on the sample that enters DATA or FAIL is checked only coarsely at the
   top level.
-* CI takes about 14 minutes on this 8-core machine (13 minutes 39 seconds on a
-  clean clone with a placement run beside it, 83 CPU minutes), above the 10
-  minutes it aims at. Most of it is the Verilator generation and C++
-  compilation of the five top-level builds, which need about 5 GB each in
-  Verilator and take turns for that step.
+* A clean-clone run of ``.ci/run`` on this 8-core machine took 30 minutes
+  18 seconds, at the 30 minutes that CI aims at. In that run the coverage
+  step stopped on a test target that its check did not know (test_top),
+  which is now fixed; ``make coverage`` on the results of that run then
+  passed. The five top-level builds are generated one at a time, because
+  Verilator takes up to 16 GB for each with coverage on, and two at once ran
+  the machine out of memory.
 * Coverage counts what Verilator instruments. A continuous assignment
   without a conditional operator carries no point, so its logic is measured
   only through the lines and branches it feeds.

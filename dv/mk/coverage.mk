@@ -10,7 +10,7 @@ COV_NO_RTL := channel_test  # the channel model alone
 # The runs themselves are prerequisites, added after every file has listed them (Makefile).
 coverage:
 	@set -euo pipefail; mkdir -p $(COV_OUT); missing=0; \
-	for t in $(filter-out $(COV_RUNS) $(COV_NO_RTL),$(TEST_TARGETS)); do \
+	for t in $(filter-out $(COV_RUNS) $(COV_TARGETS) $(COV_NO_RTL),$(TEST_TARGETS)); do \
 	  echo "coverage: test target $$t lists no coverage data"; missing=1; \
 	done; \
 	for f in $(COV_DATA); do \

@@ -153,6 +153,7 @@ $(foreach t,$(TOP_LONG_TESTS),$(eval $(call top_case,$(call top_field,$(t),1),$(
 top_results = $(foreach t,$(1),$(TOP_BUILD)/res/$(call top_field,$(t),1).$(call top_field,$(t),2)$(2).res)
 
 COV_RUNS += $(call top_results,$(TOP_TESTS))
+COV_TARGETS += test_top
 COV_DATA += $(foreach t,$(TOP_TESTS),$(TOP_BUILD)/logs/$(call top_field,$(t),1).$(call top_field,$(t),2).dat)
 
 # top_summary: result files; a failure outside TOP_XFAIL fails the target
