@@ -1030,6 +1030,11 @@ register block, so the figures of pk_regs.v mix two versions of that file.
      - 2,850 of 2,850 (100 %)
      - 811 of 820 (98.9 %)
 
+The table above is from an earlier tree. ``make coverage`` on the results of
+the last clean-clone CI run gave 2,968 of 2,968 lines and 868 of 876
+branches (99.1 %) over the RTL, every unit at 97.2 % of branches or more, and
+64 of 64 cover points.
+
 All 64 cover points were hit, so no miss needed a reason and no line or
 branch is excluded. The branches left open are listed in the known issues.
 Two cover points were missed in an earlier run and got a test of their own:
@@ -1070,7 +1075,9 @@ Results
 -------
 
 The last run of ``bash .ci/run`` on a clean clone passed lint and elab on the
-five builds and every test target, and killed all forty mutants:
+five builds, every test target and the four proofs, and killed all 45
+mutants. Its coverage step stopped on a make check that did not know the
+target test_top, which is fixed; ``make coverage`` on the same results passed.
 
 .. list-table::
    :header-rows: 1
@@ -1082,27 +1089,29 @@ five builds and every test target, and killed all forty mutants:
    * - test_dfe
      - 44119 passed, 0 failed in each biquad build
    * - test_adapt
-     - 257432, 259879 and 249166 passed, 0 failed
+     - 257758, 258158 and 254758 passed, 0 failed
    * - test_ec
-     - 1082498 and 42 passed, 0 failed
+     - 3172946 and 42 passed, 0 failed
    * - test_tr
-     - 16 passed, 0 failed
+     - 26 passed, 0 failed
    * - test_lc
      - 487997 passed, 0 failed
    * - test_mon
      - 52 passed, 0 failed
    * - test_regs
-     - 22 passed, 0 failed in each of the three builds
+     - 25 passed, 0 failed in each of the three builds
    * - test_seq
      - 15339110 passed, 0 failed
    * - channel_test
      - 4921 passed, 0 failed
-   * - test_accuracy_short, test_convergence_short
+   * - test_accuracy_short, test_convergence_short, test_convergence_cold_short
      - passed
    * - test_top
-     - 56 passed, 0 failed, 4 known failures (see the known issues)
+     - 71 passed, 0 failed, 2 known failures (see the known issues)
    * - mutants
-     - 40 of 40 killed
+     - 45 of 45 killed
+   * - formal
+     - mon_region, mon_atomic, seq_live (prove and cover) passed
 
 The counts are those the testbenches print, so a unit test that checks every
 cycle counts far more than one that checks every transaction.
