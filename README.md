@@ -27,7 +27,8 @@ APB4 ◄─► pk_regs (shadow bank S) ◄─► pk_mon (banks A, P, C, G) ─�
   the estimate over past transmit symbols precomputed, and sign-error LMS
   that adapts on the raw residual until a programmed point in the start-up
   and then on the symbol error, with a regressor of transmit levels filtered
-  by the FFE taps, so it converges while the far end talks. Each error
+  by the FFE taps, so that it can converge while the far end talks (shown on
+  build 1_0_1, see `doc/known_issues.rst`). Each error
   source has three gears, and a coefficient window lands writes at transmit
   boundaries.
 - Line conditioner with digital AGC and decision-directed baseline-wander
@@ -38,7 +39,8 @@ APB4 ◄─► pk_regs (shadow bank S) ◄─► pk_mon (banks A, P, C, G) ─�
   absorbed at constant latency. The loop switches from an acquisition to a
   tracking gear in hardware, and a second detector on the cursor interpolant
   anchors the phase to the line, so every FFE and DFE tap adapts in the
-  timing builds.
+  timing builds. From a cold start the worst lines of the channel set still
+  lose the phase (see `doc/known_issues.rst`).
 - 32-tap T/2 FFE on four time-shared multipliers, taps addressed by
   interpolant number.
 - 16-tap DFE that closes its loop on a PAM-8 level select and one add, two
