@@ -867,19 +867,11 @@ module tb_pk_tr;
     end_test(name);
   endtask
 
-  task automatic t_acquire(input real ppm, input real tau0, input int k);
-    string name;
+  // Integrator mean over interpolants 16,000 to 24,000 against the offset, and the settled error
+  task automatic settle_check(input string name);
     longint target;
     longint i_acc;
     int i_cnt;
-    name = $sformatf("acquire_%0dppm_k%0d", int'(ppm), k);
-    begin_test(name);
-    for (int i = 0; i < MAXN; i++) src_sym[i] = ($urandom_range(1) != 0) ? 5 : -5;
-    src_kind = SRC_SIGNAL;
-    src_eps  = ppm * 1e-6;
-    src_tau0 = tau0;
-    dec_kind = DEC_SIGNAL;
-    restart(k, 1, 12, 19, 0, 0);
     run_interpolants(16000);
     err_acc = 0;
     err_cnt = 0;
@@ -900,6 +892,19 @@ module tb_pk_tr;
       fail("integrator not within 10 ppm of the offset");
     if (err_cnt == 0 || err_acc * 256.0 / err_cnt / LU / LU > 0.1)
       fail("loop did not settle on the symbol phase");
+  endtask
+
+  task automatic t_acquire(input real ppm, input real tau0, input int k);
+    string name;
+    name = $sformatf("acquire_%0dppm_k%0d", int'(ppm), k);
+    begin_test(name);
+    for (int i = 0; i < MAXN; i++) src_sym[i] = ($urandom_range(1) != 0) ? 5 : -5;
+    src_kind = SRC_SIGNAL;
+    src_eps  = ppm * 1e-6;
+    src_tau0 = tau0;
+    dec_kind = DEC_SIGNAL;
+    restart(k, 1, 12, 19, 0, 0);
+    settle_check(name);
     end_test(name);
   endtask
 
@@ -966,9 +971,6 @@ module tb_pk_tr;
   // Acquisition on a clean two-level signal with both gears and the anchor on
   task automatic t_acquire_geared(input real ppm, input real tau0, input int k);
     string name;
-    longint target;
-    longint i_acc;
-    int i_cnt;
     name = $sformatf("acquire_geared_%0dppm_k%0d", int'(ppm), k);
     begin_test(name);
     for (int i = 0; i < MAXN; i++) src_sym[i] = ($urandom_range(1) != 0) ? 5 : -5;
@@ -985,26 +987,7 @@ module tb_pk_tr;
     cfg_tr_anchor[PK_TR_ANCHOR_SHIFT_LSB+:PK_TR_SHIFT_W] = 5'd4;
     cfg_tr_anchor[PK_TR_ANCHOR_EN] = 1'b1;
     restart(k, 1, 12, 21, 0, 0);
-    run_interpolants(16000);
-    err_acc = 0;
-    err_cnt = 0;
-    i_acc   = 0;
-    i_cnt   = 0;
-    while (m_n < 24000) begin
-      @(negedge clk);
-      if (cyc % 32 == 0) begin
-        i_acc += l_int;
-        i_cnt++;
-      end
-    end
-    drain();
-    target = longint'(src_eps * 4294967296.0);
-    $display("%s: integrator mean %0d (target %0d), mean squared error %0.5f LU^2", name,
-             i_acc / i_cnt, target, (err_cnt > 0) ? (err_acc * 256.0 / err_cnt / LU / LU) : -1.0);
-    if (i_acc / i_cnt - target > 43000 || target - i_acc / i_cnt > 43000)
-      fail("integrator not within 10 ppm of the offset");
-    if (err_cnt == 0 || err_acc * 256.0 / err_cnt / LU / LU > 0.1)
-      fail("loop did not settle on the symbol phase");
+    settle_check(name);
     if (l_acq_count != 2560) fail($sformatf("%0d acquisition updates, expected 2560", l_acq_count));
     cfg_tr_gear   = 0;
     cfg_tr_anchor = 0;
