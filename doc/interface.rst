@@ -147,7 +147,9 @@ Ports
      - OR of the unmasked sticky alarm causes
 
 dec_symbol, dec_soft and dec_error are valid in the dec_strobe cycle and hold
-their value until the next dec_strobe. lock and alarm are registered levels.
+their value until the next dec_strobe. A restart, the internal one included,
+clears them to zero at the end of its first cycle. lock and alarm are
+registered levels.
 
 Numbers and levels
 ------------------
@@ -364,7 +366,7 @@ transmit strobe fixes the transmit grid. Afterwards:
   transmit watchdog when more than 64 pass. Inserted missing samples do not
   restart a watchdog. After reset or restart a watchdog counts from the first
   cycle after restart ends, as if a strobe had been taken in the last restart
-  cycle. The cause ADC_WDOG (TX_WDOG) is set and lock is dropped.
+  cycle. The cause ADC_WDOG (TX_WDOG) is set and lock is cleared (see "Lock").
   The watchdog stays expired until the next taken strobe. The grid is kept, so
   strobes that come back on the grid are taken again. Strobes off the old grid
   are dropped until the next restart.
@@ -582,10 +584,11 @@ latest decision and T = THR_SNAP.
   boundary and a count starts at 0.
 * After every later decision, if M < T the count increments, else C is
   discarded.
-* When the count reaches max(SNAP_COUNT, 4 * 2^m), with m = MSE_CFG.SHIFT, G
-  takes C at the next boundary, the MSE then in force is saved with it (register
-  GOOD_MSE), STATUS.SNAP_VALID is set and C is emptied. Decisions between the
-  count being reached and that boundary are not looked at.
+* G takes C at the first boundary at which the count is at least
+  max(SNAP_COUNT, 4 * 2^m), with m = MSE_CFG.SHIFT. The MSE then in force is
+  saved with it (register GOOD_MSE), STATUS.SNAP_VALID is set and C is
+  emptied. Decisions between the count being reached and that boundary are not
+  looked at.
 * While snapshots are not running, C and its count are held. Only a rollback
   that lands or a restart discards C.
 * At the boundary of an rmax change, C and G take the projected copies, and a
@@ -604,15 +607,17 @@ clears its section.
 
 An armed rollback lands at the first boundary whose last window cycle is at
 least one cycle after the request (priority 2). A request by the MSE cause is
-made in the cycle after the dec_strobe of the decision that crossed. At that boundary A
-and P take G, C is discarded, snapshots stop until lock returns,
+made in the cycle after the dec_strobe of the decision that crossed. At that
+boundary A and P take G, C is discarded, snapshots stop until lock returns,
 EVENT.ROLLBACK_DONE and the alarm cause ROLLBACK are set, and CNT_ROLLBACK
 counts it. The sequencer then reloads the MSE with GOOD_MSE, drops lock, clears
-the MSE qualifier (STATUS.ARMED) and starts the hold (see "Lock"). The
-adaptation engine clears its sensitivities. Tail states are kept, because they
-are sums of past decisions and stay valid under the restored poles. Only a
-section whose own saturation armed the rollback is cleared. A rollback lands
-within 2 symbols of its request, inside the 4 the requirements allow.
+the MSE qualifier (STATUS.ARMED) and starts the hold (see "Lock"). A decision
+whose MSE update meets the reload is averaged and tested first, and M is
+GOOD_MSE after both. The adaptation engine clears its sensitivities. Tail
+states are kept, because they are sums of past decisions and stay valid under
+the restored poles. Only a section whose own saturation armed the rollback is
+cleared. A rollback lands within 2 symbols of its request, inside the 4 the
+requirements allow.
 
 The MSE cause requests a rollback when STATUS.ARMED is set, the hold is over
 and the MSE crosses THR_ROLLBACK upward (previous M <= THR_ROLLBACK, new M >
@@ -742,13 +747,13 @@ Error source switch
 ^^^^^^^^^^^^^^^^^^^
 
 EC_ERR.STATE names the sequencer state from which decisions count towards the
-switch, and EC_ERR.AFTER how many of them, in units of 64. With STATE = 0 no
-decision counts and the residual source stays in force, which is the reset
-value. With STATE from 1 to 5 a decision counts when the sequencer state in its
-dec_strobe cycle has a code from STATE to 5 (DATA). This is the state that set
-the mode of the symbol, unless a budget ran out since. The count is 14 bits
-wide and never wraps, because it stops at the switch and 64 AFTER is at most
-16,320. The switch happens at the end of the dec_strobe cycle of the first
+switch, and EC_ERR.AFTER how many of them, in units of 64. With STATE = 0, 6 or
+7 no decision counts and the residual source stays in force. STATE = 0 is the
+reset value. With STATE from 1 to 5 a decision counts when the sequencer state
+in its dec_strobe cycle has a code from STATE to 5 (DATA). This is the state
+that set the mode of the symbol, unless a budget ran out since. The count is 14
+bits wide and never wraps, because it stops at the switch and 64 AFTER is at
+most 16,320. The switch happens at the end of the dec_strobe cycle of the first
 counting decision at which the count, with that decision included, is at least
 64 AFTER. A write that lowers AFTER below the count, or that sets STATE from 0
 during DATA, therefore switches at the next counting decision. From the switch
@@ -756,8 +761,8 @@ until restart or reset the symbol-error source is in force. Sample m uses the
 source in force in cycle a_m + 1, so the first sample updated from a symbol
 error is d_k of the decision that switched (see "Decision samples"), and it
 uses that decision. Each decision is counted under EC_ERR as it stands in its
-dec_strobe cycle, so a write with its access phase before that cycle applies
-to it.
+dec_strobe cycle, so a write with its access phase before that cycle applies to
+it.
 
 We use STATE = 2 (BLIND) and AFTER = 16, so the canceller changes source 1,024
 decisions into the blind start, once the AGC has settled and the two-level
@@ -1021,13 +1026,17 @@ where the new P_agc is used and s is the AGC gear shift: AGC_GEAR.SH0 for the
 first AGC_GEAR.LEN0 * 16 samples after the sequencer enters AGC, AGC_GEAR.SH1
 after. The gain is frozen (A_agc unchanged, P_agc still updated) in IDLE and
 FAIL, in DATA unless CTRL.AGC_TRACK is set, and always while CTRL.AGC_FREEZE is
-set. A write of AGC_GAIN sets A_agc = value * 2^8. A sample whose strobe is
-at least one cycle after the access phase of the write uses the written gain,
-and the integrator continues from it. Writes of AGC_GAIN, CTRL.AGC_FREEZE and
+set. The gain integrator of sample m uses AGC_TARGET and AGC_GEAR as they
+stand in cycle a_m + 8 (a_m being the cycle of its ADC strobe), and the
+sequencer state in force in cycle a_m + 9.
+
+A write of AGC_GAIN with its access phase in cycle t sets A_agc = value * 2^8
+at the edge that ends t and drops the pending updates of earlier samples. The
+sample whose strobe is in cycle t - 1 or later is the first to use the written
+gain, and the integrator continues from it. Writes of CTRL.AGC_FREEZE and
 CTRL.AGC_TRACK outside restart take effect within 16 cycles, but which sample
 they reach first is not specified. A bit-exact comparison therefore makes
-these writes during restart. The gain integrator of a sample follows the
-sequencer state that is in force 9 cycles after the sample's strobe.
+these writes during restart.
 
 The BLW estimate is updated once per symbol, with the loop error e_k of the
 decision (S24F16), when CTRL.BLW_EN is set:
@@ -1991,14 +2000,19 @@ Lock
 ~~~~
 
 Lock is asserted only in DATA. It asserts when M < THR_LOCK_ON and releases
-when M > THR_LOCK_OFF. An expired watchdog forces it low.
+when M > THR_LOCK_OFF. Lock is tested from the first decision made in DATA.
+The decision that hands over is made in TRAIN.
+
+An expired watchdog clears lock. Lock asserts again at a decision with M <
+THR_LOCK_ON whose dec_strobe is no earlier than the cycle before the taken
+strobe that ends the expiry.
 
 After a rollback, lock is held low and the MSE cause is blocked for 4 * 2^m
-decisions (STATUS.HOLD), so the reloaded GOOD_MSE has been replaced by new
-errors before either can act. If lock has not returned within 2,000 decisions
-after the rollback, the alarm cause RELOCK is set. Rollbacks are counted from
-the last lock, and when the count reaches ROLLBACK_CFG.LIMIT (non-zero) the
-cause ROLLBACK_LIMIT is set.
+decisions (STATUS.HOLD), with m as it stands at each decision of the hold, so
+the reloaded GOOD_MSE has been replaced by new errors before either can act. If
+lock has not returned within 2,000 decisions after the rollback, the alarm
+cause RELOCK is set. Rollbacks are counted from the last lock, and when the
+count reaches ROLLBACK_CFG.LIMIT (non-zero) the cause ROLLBACK_LIMIT is set.
 
 Alarm
 ~~~~~
@@ -2119,7 +2133,7 @@ no state change, for:
 * a write of CURSOR while restart is not set;
 * a write of MSE_CFG.SHIFT outside 4 to 8, and a write of RMAX outside its range
   (a write with any bit above bit 21 set is outside it);
-* a write of CMD other than exactly one of COMMIT, CAPTURE and ROLLBACK;
+* a write of CMD whose value is not exactly 1, 2 or 4;
 * a write to the echo coefficient window while an earlier write to it is
   pending (see "Echo canceller").
 
@@ -2153,7 +2167,7 @@ ignore writes. No register clears on read, and a read changes no state.
      - STATUS
      - RO
      - 0x400
-     - [0] LOCK, [1] ALARM, [4:2] SEQ_STATE, [5] COMMIT_PEND, [6] CAPTURE_PEND, [7] ROLLBACK_PEND, [8] SNAP_VALID, [9] RMAX_PEND, [10] RESTART, [11] HOLD, [12] ARMED
+     - [0] LOCK, [1] ALARM, [4:2] SEQ_STATE, [5] COMMIT_PEND, [6] CAPTURE_PEND, [7] ROLLBACK_PEND, [8] SNAP_VALID, [9] RMAX_PEND, [10] RESTART (CTRL.RESTART, an internal restart does not show), [11] HOLD, [12] ARMED
    * - 0x010
      - EVENT
      - RW1C
@@ -2348,7 +2362,7 @@ ignore writes. No register clears on read, and a read changes no state.
      - EC_ERR
      - RW
      - 0
-     - [2:0] STATE (sequencer state code from which decisions count towards the switch, 0 keeps the residual source), [15:8] AFTER (decisions before the switch, units of 64)
+     - [2:0] STATE (sequencer state code from which decisions count towards the switch, 0, 6 and 7 keep the residual source), [15:8] AFTER (decisions before the switch, units of 64)
    * - 0x0D4
      - EC_ERR_GEAR
      - RW
@@ -2462,9 +2476,9 @@ states. Restart does not reset the APB slave.
      - s + 2
 
 A CMD.ROLLBACK write whose decode cycle finds STATUS.SNAP_VALID set and whose
-access phase finds it clear (an internal restart in the decode cycle) is
-answered without PSLVERR and requests no rollback, as the restart drops any
-armed rollback.
+access phase finds it clear (the first cycle of a restart, or an internal
+restart, in the decode cycle) is answered without PSLVERR and requests no
+rollback, as the restart drops any armed rollback.
 
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2474,8 +2488,17 @@ Accesses that meet
   phase), or at once during restart. A read returns the written value at
   once. Every other configuration register takes effect in the cycle after its
   write.
-* A write of AGC_GAIN outside restart races the gain integrator. The written
-  value wins in the cycle of the write, and the integrator continues from it.
+* A decision's MSE update, BLW update, state transition and lock, hold,
+  snapshot and rollback tests use MSE_CFG, the THR_* registers, AGC_LEN,
+  TRAIN_CFG, SNAP_COUNT, BLW_CFG and CTRL as they stand after every write whose
+  access phase is two or more cycles before its dec_strobe cycle, and after no
+  write whose access phase is later than that cycle. A write in between may
+  reach some of them and not others. A boundary uses CTRL.SNAP_EN, THR_SNAP,
+  SNAP_COUNT and MSE_CFG as they stand in its last window cycle, and a rollback
+  is counted against ROLLBACK_CFG.LIMIT as it stands in the third cycle after
+  the boundary edge at which it lands.
+* A write of AGC_GAIN outside restart drops the pending gain updates of earlier
+  samples (see "Line conditioner").
 * A write of ALARM_CAUSE or EVENT in the cycle a bit is set leaves that bit set.
 * A read and an event that meet on one register (an EVENT or ALARM_CAUSE bit, a
   counter, a STATUS bit or a status value) are ordered by the edge at which the
