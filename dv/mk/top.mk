@@ -45,7 +45,8 @@ TOP_TESTS := \
 	tr_acquire_fast:1_1_1:91 tr_acquire_slow:1_1_1:92 tr_slip:1_1_1:93 tr_cursor_slips:1_1_1:94 \
 	tr_drift:1_1_1:95 ec_converge:1_1_1:96 \
 	tr_settle_m100:0_1_1:101 tr_settle_p100:0_1_1:102 tr_slip_tails_m200:0_1_1:103 \
-	tr_slip_tails_p200:1_1_1:104 tr_hold:1_1_1:97 tr_gear_len:1_1_1:98
+	tr_slip_tails_p200:1_1_1:104 tr_hold:1_1_1:97 tr_gear_len:1_1_1:98 \
+	tr_cursor0_slips:0_1_1:88 tr_cursor0_slips:1_1_1:99
 
 # Tail sections, adaptation and proposals
 TOP_TESTS += \
@@ -67,7 +68,8 @@ TOP_LONG_TESTS := \
 	tr_settle_p100:0_1_1:204 tr_settle_p200:0_1_1:205 \
 	tr_cold_m200:0_1_1:211 tr_cold_p200:0_1_1:212 tr_cold_m200:1_1_1:213 tr_cold_p200:1_1_1:214 \
 	tr_slip_tails_m200:0_1_1:221 tr_slip_tails_p200:0_1_1:222 tr_slip_tails_m200:1_1_1:223 \
-	tr_slip_tails_p200:1_1_1:224 tr_cursor_slips:1_1_1:194
+	tr_slip_tails_p200:1_1_1:224 tr_cursor_slips:1_1_1:194 \
+	tr_cursor0_slips:0_1_1:188 tr_cursor0_slips:1_1_1:199
 TOP_LONG_ARGS := +LEN=20
 
 CONFIG ?= 0_0_1
@@ -128,7 +130,7 @@ top_build: $(foreach c,$(TOP_CONFIGS),$(call top_bin,$(c)))
 # in TOP_XFAIL is a known failure: it runs and is reported, and does not fail
 # test_top (see the known issues).
 TOP_XFAIL := \
-	tr_cursor_slips.0_1_1 tr_cursor_slips.1_1_1
+	tr_cursor0_slips.0_1_1 tr_cursor0_slips.1_1_1 tr_cursor_slips.1_1_1
 
 top_field = $(word $(2),$(subst :, ,$(1)))
 

@@ -321,6 +321,7 @@ task automatic run_test(input string name);
     "tr_acquire_slow": test_tr_acquire(0.2, -200.0);
     "tr_slip": test_tr_slip();
     "tr_cursor_slips": test_tr_cursor_slips();
+    "tr_cursor0_slips": test_tr_cursor0_slips();
     "tr_drift": test_tr_drift();
     "tr_settle_m200": test_tr_settle(-200.0);
     "tr_settle_m100": test_tr_settle(-100.0);

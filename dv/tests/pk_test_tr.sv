@@ -357,7 +357,7 @@ task automatic test_tr_cursor_slips();
   tr_watch_lock = 0;
   qrd(R_TR_STATUS, d);
 
-  // a new link with the far end at +200 ppm slips the other way
+  // new link at +200 ppm
   u_src.set_ppm(200.0);
   tr_restart_link(cursor, 0, 0);
   expect_lock(6000, 0);
@@ -366,9 +366,15 @@ task automatic test_tr_cursor_slips();
   tr_wait_slips(len_scale, 0, 8000 * len_scale);
   tr_watch_lock = 0;
   qrd(R_TR_STATUS, d);
+  read_monitors();
+  tr_report();
+  min_decisions = 4000;
+endtask
 
-  // cursor 0, where a zero advance between tap 1 and tap 0 makes tap 1 one-sided
-  tr_restart_link(0, 0, 0);
+// A slip of advance 0 at cursor 0, where a zero advance between tap 1 and tap 0 makes tap 1
+// one-sided
+task automatic test_tr_cursor0_slips();
+  tr_link(4, 0.002, 0.1, 200.0, 0);
   expect_lock(6000, 0);
   tr_wait_slips(1, 0, 8000 * len_scale);
   read_monitors();
