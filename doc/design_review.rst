@@ -37,8 +37,9 @@ so, and the case is carried in the known issues.
        before it arrives.
      - Latency checker in every top-level test, cursor_masks (K = 0, 1, 7, 16,
        31), tr_slip (slips at 200 ppm in builds 0_1_1 and 1_1_1). The latency
-       of every decision also matches in tr_cursor_slips, a known failure that
-       loses lock at -200 ppm.
+       of every decision also matches in tr_cursor_slips (slips of both signs
+       at cursor 24) and in tr_cursor0_slips, a known failure that does not
+       lock.
    * - R2
      - Region test on full-precision poles while the loop truncates them. With
        rmax = 1 - 2^-12 a projected a2 = -rmax^2 + 2^-35 passes but its
@@ -61,8 +62,9 @@ so, and the case is carried in the known issues.
      - test_ffe (16, 32 and 48-cycle spacing, early interpolants), tap-number
        assertion of pk_ffe_chk, test_adapt (slips at 16 and 48-cycle spacing),
        test_tr (slips of both signs at the step limit), tr_slip in builds 0_1_1
-       and 1_1_1 with the assertion on. tr_cursor_slips, which places slips
-       between the cursor and the newest tap, is a known failure.
+       and 1_1_1 with the assertion on. tr_cursor_slips places slips
+       between the cursor and the newest tap at cursor 24 in builds 0_1_1 and
+       1_1_1 (a known failure on lock in 1_1_1).
    * - R4
      - A level-sensitive MSE rollback re-arms every few symbols from reset or
        after an impulse burst, so lock never returns and a waiting commit hangs.
@@ -138,8 +140,10 @@ so, and the case is carried in the known issues.
      - test_tr (every interpolant value and hand-out cycle against a model of
        the one-sided rule, with slips of both signs), tr_slip in builds 0_1_1
        and 1_1_1, where the reference model applies the same rule.
-       tr_cursor_slips, written for this case with a late cursor, is a known
-       failure.
+       tr_cursor_slips, written for this case with cursor 24, checks that an
+       interpolant takes the one-sided form (a known failure on lock in
+       1_1_1). tr_cursor0_slips, the same at cursor 0, does not lock and is a
+       known failure.
    * - S4
      - Lock drops on its hysteresis before the MSE reaches the rollback
        threshold, so the MSE cause never fires.

@@ -10,12 +10,18 @@ fail it.
 Failing tests
 -------------
 
-* tr_cursor_slips (0_1_1 and 1_1_1) fails at cursor 0. The ch04 bank moved
+* tr_cursor0_slips (0_1_1 and 1_1_1) does not lock. The ch04 bank moved
   from cursor 8 to cursor 0 leaves the eye closed, so the link stays in BLIND
-  and SYNC for 6,000 decisions with the loop integrator at the I_MAX clamp.
-  At cursor 24 lock holds through the slips of both signs from 3,000
-  decisions after lock. Every decision matches the model and the latency is
+  and SYNC for 6,000 decisions, with the loop integrator at the I_MAX clamp
+  for much of that time. Every decision matches the model and the latency is
   constant.
+* tr_cursor_slips fails its lock watch on 1_1_1 (seed 94). The +200 ppm link
+  locks by decision 520 after its release, and lock drops between decisions
+  3,520 and 3,770, soon after the watch starts, while the MSE rises from 0.06
+  to 0.22 with the phase error near -0.06 sample. Lock returns by decision
+  4,270. The run is bit-exact with a latency of 48 + 16 K, so the model drops
+  lock in the same place. The cause has not been analysed. On 0_1_1 (seed 85)
+  the test passes.
 
 The long runs of ``make test_top_long`` (outside CI) were run in part. Every
 decision of the runs below matched the model, with a latency of 48 + 16 K:
@@ -30,7 +36,7 @@ decision of the runs below matched the model, with a latency of 48 + 16 K:
   levels in cycle b_(i+1) - 1, before the change to cycle b_i + 1.
 * Not run: the five tr_settle runs (which check the integrator to 20 ppm from
   decision 30,000 on), tr_cold on 1_1_1, tr_slip_tails, tr_cursor_slips on
-  1_1_1 with its new lock watch, ec_err_cold_fast and ec_err_cold_slow
+  1_1_1, tr_cursor0_slips, ec_err_cold_fast and ec_err_cold_slow
   (1_1_1 at +/-200 ppm), ec_err_restart, ec_err_drift, the long ec_tx_faults
   with the symbol-error source, and the long ec_converge.
 

@@ -328,10 +328,14 @@ per-landing run.
        group, tails included, has adapted for 3,000 decisions past lock, with
        lock held
    * - tr_cursor_slips
-     - slips of both kinds between the cursor and the newest tap with a late
-       cursor, at -200 ppm and, after a restart, at +200 ppm, with lock held
-       from 3,000 decisions after lock, the one-sided form, and a zero advance
-       at cursor 0
+     - slips of both kinds between the cursor and the newest tap at cursor 24,
+       at -200 ppm and, after a restart, at +200 ppm, with lock held from
+       3,000 decisions after lock and at least one interpolant in the
+       one-sided form
+   * - tr_cursor0_slips
+     - lock at cursor 0 and +200 ppm within 6,000 decisions, then a slip of
+       advance 0, where a zero advance between tap 1 and tap 0 makes tap 1
+       one-sided
    * - tr_gear_len
      - acquisition from -100 ppm with an acquisition gear of 768 decisions
        (TR_GEAR.LEN = 12) and the anchor at S = 2
@@ -472,10 +476,14 @@ and 9.156 taps. tr_hold (1_1_1, seed 97) kept c_K and b1 at their committed
 words with the anchor off.
 
 On the merged tree, tr_acquire_slow (0_1_1, seed 83) gave the same figures
-and tr_hold (0_1_1, seed 97) passed. tr_cursor_slips (0_1_1, seed 85) held
-lock through the slips of both signs at cursor 24, from 3,000 decisions after
-lock, and failed at cursor 0, where the link stayed in BLIND and SYNC for
-6,000 decisions (see the known issues). It was bit-exact throughout.
+and tr_hold (0_1_1, seed 97) passed.
+
+tr_cursor_slips passed on 0_1_1 (seed 85) with 7 slips (3 of advance 2 and 4
+of advance 0) and 53 one-sided interpolants. On 1_1_1 (seed 94) lock dropped
+in the +200 ppm link soon after the watch started, with 9 slips and 93
+one-sided interpolants. tr_cursor0_slips did not lock on either build (seeds
+88 and 99) and stayed in BLIND and SYNC. All four runs were bit-exact with a
+latency of 48 + 16 K. The two failures are described in the known issues.
 
 Accuracy and convergence
 ------------------------
@@ -985,7 +993,7 @@ Coverage results
 We ran every CI test with coverage on the tree of commit c7a35a4, before the
 bank split of the monitor and the register changes of the same day were
 merged. The database of tr_cursor_slips on 1_1_1 is missing, because that
-known failure ran into its 600 s time-out under load before the time-out
+run ran into its 600 s time-out under load before the time-out
 wrote its database (which it now does), and test_regs ran on the later
 register block, so the figures of pk_regs.v mix two versions of that file.
 ``make coverage`` gave:
