@@ -128,9 +128,14 @@ top_build: $(foreach c,$(TOP_CONFIGS),$(call top_bin,$(c)))
 # Every run is its own target, so make spreads the builds and the runs over
 # the jobs it has, and a run that did not change is not repeated. A run listed
 # in TOP_XFAIL is a known failure: it runs and is reported, and does not fail
-# test_top (see the known issues).
+# test_top (see the known issues). Each entry is the run id and the words of
+# its expected errors, separated by colons, with underscores for spaces. The run
+# counts as known only while every testbench error in its log carries one of
+# those texts, and no checker assertion or other message at error level fired.
 TOP_XFAIL := \
-	tr_cursor0_slips.0_1_1 tr_cursor0_slips.1_1_1 tr_cursor_slips.1_1_1
+	tr_cursor0_slips.0_1_1:no_lock_within_6000_decisions \
+	tr_cursor0_slips.1_1_1:no_lock_within_6000_decisions \
+	tr_cursor_slips.1_1_1:lock_dropped_while_the_loop_tracks
 
 top_field = $(word $(2),$(subst :, ,$(1)))
 
@@ -163,8 +168,15 @@ define top_summary
 	@pass=0; failed=0; known=0; \
 	for r in $(1); do \
 	  read -r verdict id rest < $$r; \
-	  if [ "$$verdict" = PASS ]; then pass=$$((pass + 1)); \
-	  elif [[ " $(TOP_XFAIL) " == *" $$id "* ]]; then known=$$((known + 1)); echo "known failure: $$id $$rest"; \
+	  log=$${rest#(see }; log=$${log%)}; \
+	  texts=$$(printf '%s\n' $(TOP_XFAIL) | awk -F: -v id="$$id" '$$1 == id {for (i = 2; i <= NF; i++) print $$i}'); \
+	  count=$$([ -f "$$log" ] && sed -n 's/^FAIL .* (\([0-9]*\) errors)$$/\1/p' $$log); \
+	  if [ "$$verdict" = PASS ]; then \
+	    pass=$$((pass + 1)); [ -z "$$texts" ] || echo "listed as a known failure, passed: $$id"; \
+	  elif [ -n "$$texts" ] && [ -n "$$count" ] && [ $$(grep -c ' ERROR ' $$log) -eq $$count ] \
+	       && ! grep ' ERROR ' $$log | tr ' ' _ | grep -vqF "$$texts" \
+	       && [ $$(grep -c 'Assertion failed' $$log) -eq 1 ] && [ $$(grep -c '%Error' $$log) -eq 1 ]; then \
+	    known=$$((known + 1)); echo "known failure: $$id: $$count errors, first: $$(grep -m1 ' ERROR ' $$log)"; \
 	  else failed=$$((failed + 1)); echo "FAIL $$id $$rest"; fi; \
 	done; \
 	echo "top: $$pass passed, $$failed failed, $$known known failures"; \
