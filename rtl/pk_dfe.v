@@ -560,7 +560,10 @@ module pk_dfe #(
 
   // OUTPUT REGISTERS AND HISTORY
   // The strobes look one cycle ahead at restart, so that they fall in the
-  // first restart cycle straight from their flops.
+  // first restart cycle straight from their flops. The symbol they drop loads
+  // nothing, so the ports and loop values keep the last decision in that cycle.
+  wire dfe_emit_s22 = dfe_valid_s22 & ~dp_restart_next;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dfe_history  <= {HISTORY_W{1'b0}};
@@ -583,9 +586,9 @@ module pk_dfe #(
       dfe_z_loop   <= {PK_LOOP_W{1'b0}};
       dfe_fb_level <= {PK_LEV_W{1'b0}};
     end else begin
-      dec_strobe  <= dfe_valid_s22 & ~dp_restart_next;
-      dfe_sat_evt <= dfe_valid_s22 & dfe_sat_s22 & ~dp_restart_next;
-      if (dfe_valid_s22) begin
+      dec_strobe  <= dfe_emit_s22;
+      dfe_sat_evt <= dfe_emit_s22 & dfe_sat_s22;
+      if (dfe_emit_s22) begin
         dfe_history  <= {dfe_history[HISTORY_W-PK_LEV_W-1:0], dfe_level_s22};
         dec_symbol   <= dfe_sym_s22;
         dec_soft     <= dfe_soft_s22;
