@@ -917,7 +917,7 @@ module tb_pk_dfe #(
         void'(exp_q.pop_front());
       end
       if (dfe_sat_evt) fail("dfe_sat_evt without dec_strobe");
-      if (!dp_restart && !ports_equal(held)) fail("decision ports changed without dec_strobe");
+      if (!ports_equal(held)) fail("decision ports changed without dec_strobe");
     end
     if (exp_q.size() > 0 && exp_q[0].due <= cyc) begin
       fail("expected decision overdue");
