@@ -92,7 +92,9 @@ module pk_dfe_chk #(
   logic [  PK_TAILS*PK_GAIN_CW-1:0] gain_last;
   logic [   PK_POLES*PK_POLE_W-1:0] pole_last;
   logic                             window_same;
+  logic [PK_SYM_W+2*PK_SOFT_W+2*PK_LOOP_W+PK_LEV_W-1:0] port_values;
 
+  assign port_values = {dec_symbol, dec_soft, dec_error, dfe_err_loop, dfe_z_loop, dfe_fb_level};
   assign pre_live = tr_sym_pre && !dp_restart;
   assign ffe_live = ffe_valid && !dp_restart;
   assign window_same = bank_coef == coef_last && cfg_mask == mask_last &&
@@ -417,6 +419,24 @@ module pk_dfe_chk #(
   else begin
     chk_fail_count++;
     $error("dfe_sat_evt without dec_strobe");
+  end
+
+  // HELD VALUES
+  // The first restart cycle still shows the last decision, and the restart
+  // clears the values at its end.
+  a_values_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dec_strobe && !restart_age[0] |-> $stable(port_values))
+  else begin
+    chk_fail_count++;
+    $error("decision ports or loop values changed without dec_strobe");
+  end
+
+  a_values_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) restart_age[0] |-> port_values == '0)
+  else begin
+    chk_fail_count++;
+    $error("decision ports or loop values not zero after a restart cycle");
   end
 
   // WINDOW
