@@ -10,6 +10,7 @@ module pk_dfe #(
     tr_sym_fin,
     ffe_valid,
     ffe_y,
+    ffe_sat,
     ffe_num,
     cfg_tail,
     cfg_mask,
@@ -26,6 +27,7 @@ module pk_dfe #(
     dfe_z_loop,
     dfe_fb_level,
     dfe_sat_evt,
+    dfe_ffe_sat_evt,
     dfe_tail_valid,
     dfe_tail_state,
     dfe_tail_clear,
@@ -45,6 +47,7 @@ module pk_dfe #(
   input wire tr_sym_fin;
   input wire ffe_valid;
   input wire [PK_LOOP_W-1:0] ffe_y;
+  input wire ffe_sat;  // FFE saturation of ffe_y
   // The loop reads neither the running number nor the reserved TAIL_CFG bits.
   // verilator lint_off UNUSEDSIGNAL
   input wire [PK_NUM_W-1:0] ffe_num;
@@ -64,6 +67,7 @@ module pk_dfe #(
   output reg [PK_LOOP_W-1:0] dfe_z_loop;
   output reg [PK_LEV_W-1:0] dfe_fb_level;
   output reg dfe_sat_evt;
+  output reg dfe_ffe_sat_evt;  // FFE saturation of the emitted symbol
   output reg dfe_tail_valid;
   output wire [PK_TAILS*PK_STATE_W-1:0] dfe_tail_state;  // s1, s2, sb
   output wire [PK_TAILS-1:0] dfe_tail_clear;
@@ -491,6 +495,7 @@ module pk_dfe #(
   reg [YQ_W-1:0] dfe_yq_s21;
   reg [TERM_W-1:0] dfe_b1_term_s21;
   reg dfe_q_sat_s21;
+  reg dfe_ffe_sat_s21;
   reg [PK_MODE_W-1:0] dfe_mode_s21;
   reg [PK_SYM_W-1:0] dfe_ref_s21;
 
@@ -499,6 +504,7 @@ module pk_dfe #(
       dfe_yq_s21      <= {ffe_y[PK_LOOP_W-1], ffe_y} - {dfe_q_s18[PK_LOOP_W-1], dfe_q_s18};
       dfe_b1_term_s21 <= dfe_b1_term;
       dfe_q_sat_s21   <= dfe_q_sat_s18;
+      dfe_ffe_sat_s21 <= ffe_sat;
       dfe_mode_s21    <= seq_mode;
       dfe_ref_s21     <= seq_ref_sym;
     end
@@ -512,16 +518,18 @@ module pk_dfe #(
   reg [PK_LOOP_W-1:0] dfe_z_s22;
   reg dfe_z_sat_s22;
   reg dfe_q_sat_s22;
+  reg dfe_ffe_sat_s22;
   reg [PK_MODE_W-1:0] dfe_mode_s22;
   reg [PK_SYM_W-1:0] dfe_ref_s22;
 
   always @(posedge clk) begin
     if (dfe_valid_s21) begin
-      dfe_z_s22     <= sat_loop(dfe_zsum_wide);
-      dfe_z_sat_s22 <= ovf_loop(dfe_zsum_wide);
-      dfe_q_sat_s22 <= dfe_q_sat_s21;
-      dfe_mode_s22  <= dfe_mode_s21;
-      dfe_ref_s22   <= dfe_ref_s21;
+      dfe_z_s22       <= sat_loop(dfe_zsum_wide);
+      dfe_z_sat_s22   <= ovf_loop(dfe_zsum_wide);
+      dfe_q_sat_s22   <= dfe_q_sat_s21;
+      dfe_ffe_sat_s22 <= dfe_ffe_sat_s21;
+      dfe_mode_s22    <= dfe_mode_s21;
+      dfe_ref_s22     <= dfe_ref_s21;
     end
   end
 
@@ -566,28 +574,31 @@ module pk_dfe #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dfe_history  <= {HISTORY_W{1'b0}};
-      dec_strobe   <= 1'b0;
-      dfe_sat_evt  <= 1'b0;
-      dec_symbol   <= {PK_SYM_W{1'b0}};
-      dec_soft     <= {PK_SOFT_W{1'b0}};
-      dec_error    <= {PK_SOFT_W{1'b0}};
-      dfe_err_loop <= {PK_LOOP_W{1'b0}};
-      dfe_z_loop   <= {PK_LOOP_W{1'b0}};
-      dfe_fb_level <= {PK_LEV_W{1'b0}};
+      dfe_history     <= {HISTORY_W{1'b0}};
+      dec_strobe      <= 1'b0;
+      dfe_sat_evt     <= 1'b0;
+      dfe_ffe_sat_evt <= 1'b0;
+      dec_symbol      <= {PK_SYM_W{1'b0}};
+      dec_soft        <= {PK_SOFT_W{1'b0}};
+      dec_error       <= {PK_SOFT_W{1'b0}};
+      dfe_err_loop    <= {PK_LOOP_W{1'b0}};
+      dfe_z_loop      <= {PK_LOOP_W{1'b0}};
+      dfe_fb_level    <= {PK_LEV_W{1'b0}};
     end else if (dp_restart) begin
-      dfe_history  <= {HISTORY_W{1'b0}};
-      dec_strobe   <= 1'b0;
-      dfe_sat_evt  <= 1'b0;
-      dec_symbol   <= {PK_SYM_W{1'b0}};
-      dec_soft     <= {PK_SOFT_W{1'b0}};
-      dec_error    <= {PK_SOFT_W{1'b0}};
-      dfe_err_loop <= {PK_LOOP_W{1'b0}};
-      dfe_z_loop   <= {PK_LOOP_W{1'b0}};
-      dfe_fb_level <= {PK_LEV_W{1'b0}};
+      dfe_history     <= {HISTORY_W{1'b0}};
+      dec_strobe      <= 1'b0;
+      dfe_sat_evt     <= 1'b0;
+      dfe_ffe_sat_evt <= 1'b0;
+      dec_symbol      <= {PK_SYM_W{1'b0}};
+      dec_soft        <= {PK_SOFT_W{1'b0}};
+      dec_error       <= {PK_SOFT_W{1'b0}};
+      dfe_err_loop    <= {PK_LOOP_W{1'b0}};
+      dfe_z_loop      <= {PK_LOOP_W{1'b0}};
+      dfe_fb_level    <= {PK_LEV_W{1'b0}};
     end else begin
-      dec_strobe  <= dfe_emit_s22;
+      dec_strobe <= dfe_emit_s22;
       dfe_sat_evt <= dfe_emit_s22 & dfe_sat_s22;
+      dfe_ffe_sat_evt <= dfe_emit_s22 & dfe_ffe_sat_s22;
       if (dfe_emit_s22) begin
         dfe_history  <= {dfe_history[HISTORY_W-PK_LEV_W-1:0], dfe_level_s22};
         dec_symbol   <= dfe_sym_s22;

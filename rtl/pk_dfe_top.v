@@ -111,6 +111,7 @@ module pk_dfe_top #(
   wire [                PK_LOOP_W-1:0] dfe_z_loop;
   wire [                 PK_LEV_W-1:0] dfe_fb_level;
   wire                                 dfe_sat_evt;
+  wire                                 dfe_ffe_sat_evt;
   wire                                 dfe_tail_valid;
   wire [      PK_TAILS*PK_STATE_W-1:0] dfe_tail_state;
   wire [                 PK_TAILS-1:0] dfe_tail_clear;
@@ -443,6 +444,7 @@ module pk_dfe_top #(
       .tr_sym_fin      (tr_sym_fin),
       .ffe_valid       (ffe_valid),
       .ffe_y           (ffe_y),
+      .ffe_sat         (ffe_sat_evt),
       .ffe_num         (ffe_num),
       .cfg_mask        (mon_dfe_mask),
       .cfg_tail        (mon_tail_cfg),
@@ -459,6 +461,7 @@ module pk_dfe_top #(
       .dfe_z_loop      (dfe_z_loop),
       .dfe_fb_level    (dfe_fb_level),
       .dfe_sat_evt     (dfe_sat_evt),
+      .dfe_ffe_sat_evt (dfe_ffe_sat_evt),
       .dfe_tail_valid  (dfe_tail_valid),
       .dfe_tail_state  (dfe_tail_state),
       .dfe_tail_clear  (dfe_tail_clear),
@@ -710,7 +713,7 @@ module pk_dfe_top #(
       .evt_adc_wdog       (seq_adc_wdog_evt),
       .evt_tx_wdog        (seq_tx_wdog_evt),
       .evt_sat_lc         (lc_sat_evt),
-      .evt_sat_ffe        (ffe_sat_evt),
+      .evt_sat_ffe        (dfe_ffe_sat_evt),
       .evt_sat_dfe        (dfe_sat_evt),
       .evt_sat_tail       (dfe_tail_sat_evt),
       .evt_sat_ec         (ec_sat_evt),

@@ -32,6 +32,7 @@ module pk_dfe_chk #(
     input logic [            PK_LOOP_W-1:0] dfe_z_loop,
     input logic [             PK_LEV_W-1:0] dfe_fb_level,
     input logic                             dfe_sat_evt,
+    input logic                             dfe_ffe_sat_evt,
     input logic                             dfe_tail_valid,
     input logic [  PK_TAILS*PK_STATE_W-1:0] dfe_tail_state,
     input logic [             PK_TAILS-1:0] dfe_tail_clear,
@@ -419,6 +420,13 @@ module pk_dfe_chk #(
   else begin
     chk_fail_count++;
     $error("dfe_sat_evt without dec_strobe");
+  end
+
+  a_ffe_sat_with_dec :
+  assert property (@(posedge clk) disable iff (!rst_n) dfe_ffe_sat_evt |-> dec_strobe)
+  else begin
+    chk_fail_count++;
+    $error("dfe_ffe_sat_evt without dec_strobe");
   end
 
   // HELD VALUES

@@ -60,6 +60,7 @@ module tb_pk_dfe #(
   logic                             tr_sym_fin;
   logic                             ffe_valid;
   logic [            PK_LOOP_W-1:0] ffe_y;
+  logic                             ffe_sat;
   logic [             PK_NUM_W-1:0] ffe_num;
   logic [            PK_REG_W-1:0] cfg_tail;
   logic [          PK_DFE_TAPS-1:0] cfg_mask;
@@ -76,6 +77,7 @@ module tb_pk_dfe #(
   wire  [            PK_LOOP_W-1:0] dfe_z_loop;
   wire  [             PK_LEV_W-1:0] dfe_fb_level;
   wire                              dfe_sat_evt;
+  wire                              dfe_ffe_sat_evt;
   wire                              dfe_tail_valid;
   wire  [  PK_TAILS*PK_STATE_W-1:0] dfe_tail_state;
   wire  [             PK_TAILS-1:0] dfe_tail_clear;
@@ -95,6 +97,7 @@ module tb_pk_dfe #(
       .tr_sym_fin      (tr_sym_fin),
       .ffe_valid       (ffe_valid),
       .ffe_y           (ffe_y),
+      .ffe_sat         (ffe_sat),
       .ffe_num         (ffe_num),
       .cfg_tail        (cfg_tail),
       .cfg_mask        (cfg_mask),
@@ -111,6 +114,7 @@ module tb_pk_dfe #(
       .dfe_z_loop      (dfe_z_loop),
       .dfe_fb_level    (dfe_fb_level),
       .dfe_sat_evt     (dfe_sat_evt),
+      .dfe_ffe_sat_evt (dfe_ffe_sat_evt),
       .dfe_tail_valid  (dfe_tail_valid),
       .dfe_tail_state  (dfe_tail_state),
       .dfe_tail_clear  (dfe_tail_clear),
@@ -140,6 +144,7 @@ module tb_pk_dfe #(
     logic [23:0] z_loop;
     logic [3:0]  level;
     logic        sat;
+    logic        ffe_sat;
   } exp_t;
 
   typedef struct packed {
@@ -387,8 +392,8 @@ module tb_pk_dfe #(
   endfunction
 
   // Decides symbol slot id with y, mode and reference, and queues the port values
-  function automatic void model_symbol(int id, longint y, logic [1:0] mode, logic [2:0] ref_sym,
-                                       longint due);
+  function automatic void model_symbol(int id, longint y, logic ffe_sat_in, logic [1:0] mode,
+                                       logic [2:0] ref_sym, longint due);
     longint q_raw, q, b1_term, z_raw, z, e_raw, e, d8;
     int d2, sym, ref_level;
     exp_t x;
@@ -430,6 +435,7 @@ module tb_pk_dfe #(
     x.z_loop = 24'(z);
     x.level = 4'(ref_level);
     x.sat = (q != q_raw) || (z != z_raw) || (e != e_raw);
+    x.ffe_sat = ffe_sat_in;
     exp_q.push_back(x);
 
     if (model_history[0] != 0) cov_b1_level[(model_history[0]+7)/2]++;
@@ -787,6 +793,7 @@ module tb_pk_dfe #(
     x.z_loop = dfe_z_loop;
     x.level = dfe_fb_level;
     x.sat = dfe_sat_evt;
+    x.ffe_sat = dfe_ffe_sat_evt;
     return x;
   endfunction
 
@@ -903,7 +910,7 @@ module tb_pk_dfe #(
         fail("unexpected dec_strobe");
       end else begin
         x = exp_q.pop_front();
-        if (ports_equal(x) && dfe_sat_evt == x.sat) begin
+        if (ports_equal(x) && dfe_sat_evt == x.sat && dfe_ffe_sat_evt == x.ffe_sat) begin
           n_pass++;
           n_dec++;
         end else begin
@@ -917,6 +924,7 @@ module tb_pk_dfe #(
         void'(exp_q.pop_front());
       end
       if (dfe_sat_evt) fail("dfe_sat_evt without dec_strobe");
+      if (dfe_ffe_sat_evt) fail("dfe_ffe_sat_evt without dec_strobe");
       if (!ports_equal(held)) fail("decision ports changed without dec_strobe");
     end
     if (exp_q.size() > 0 && exp_q[0].due <= cyc) begin
@@ -934,7 +942,7 @@ module tb_pk_dfe #(
   always @(posedge clk) begin
     longint n;
     int r, id;
-    logic rst_n_next, restart_next, restart_after, pre_next, fin_next, ffe_next;
+    logic rst_n_next, restart_next, restart_after, pre_next, fin_next, ffe_next, ffe_sat_next;
     logic [23:0] y_next;
     logic [7:0] number_next;
     logic [1:0] mode_next;
@@ -952,6 +960,7 @@ module tb_pk_dfe #(
       fin_next = 1'b0;
       ffe_next = 1'b0;
       y_next = 24'($urandom);
+      ffe_sat_next = $urandom_range(3) == 0;
       number_next = 8'($urandom);
       mode_next = 2'($urandom);
       ref_next = 3'($urandom);
@@ -1068,7 +1077,8 @@ module tb_pk_dfe #(
             end
             number_next = 8'(2 * sym_index + 1);
             sym_index++;
-            model_symbol(id, longint'($signed(y_next)), mode_next, ref_next, n + PK_T_DFE);
+            model_symbol(id, longint'($signed(y_next)), ffe_sat_next, mode_next, ref_next,
+                         n + PK_T_DFE);
           end
         end
       end
@@ -1087,6 +1097,7 @@ module tb_pk_dfe #(
       tr_sym_fin <= fin_next;
       ffe_valid <= ffe_next;
       ffe_y <= y_next;
+      ffe_sat <= ffe_sat_next;
       ffe_num <= number_next;
       seq_mode <= mode_next;
       seq_ref_sym <= ref_next;
@@ -1182,6 +1193,7 @@ module tb_pk_dfe #(
     tr_sym_fin = 1'b0;
     ffe_valid = 1'b0;
     ffe_y = '0;
+    ffe_sat = 1'b0;
     ffe_num = '0;
     cfg_tail = '0;
     cfg_mask = '0;
