@@ -32,21 +32,33 @@ OpenROAD-flow-scripts. SYN_TOP selects the piece and SYN_BUILD the build
 
 make pnr runs the flow with its own defaults from synthesis to the final
 database. syn/corners.tcl then reads the final database with the extracted
-parasitics and reports the worst setup and hold path of each corner and every
-signal net with more than one pin and no wire. syn/report.py fails the run on
-any of the following:
+parasitics. At each corner it reports the worst path of each path group on its
+own line, sorted by slack:
+
+* setup and hold of the clock group, which holds every register, input and
+  output path
+* recovery and removal of the asynchronous group
+* setup and hold of any other group that holds a path
+
+It also reports the worst path over all groups, and every signal net with more
+than one pin and no wire. syn/report.py fails the run on any of the following:
 
 * a missing report, log or figure, or a line it cannot parse
-* negative setup or hold slack at WC or BC
+* a clock group without a timed setup or hold path at WC or BC
+* negative slack in any group line at WC or BC
+* a worst path over all groups that is worse than every group line
 * a router DRC violation
 * an unrouted net
 * a port other than clk without both a minimum and a maximum delay in the
   final SDC, or rst_n without its false path
 
-It prints cells and flops after synthesis, the cell area, the four slacks with
-their paths, the DRC count, the flow time (the sum of the step times the flow
-logs) and the commit of the tree, and writes the same figures as one line to
-pnr.row in the run folder.
+An empty asynchronous group is printed as having no timed path. A piece has
+no timed recovery or removal check, because rst_n has its false path there and
+the reset synchronizer belongs to pk_dfe_top. The report gives
+cells and flops after synthesis, the cell area, each group line with its path,
+the DRC count, the flow time (the sum of the step times the flow logs) and the
+commit of the tree, and writes the same figures as one line to pnr.row in the
+run folder.
 
 make pnr_units lays out the pieces one after another and lists the failures
 at the end. The default list is:
@@ -77,12 +89,14 @@ testbench is being built. The flow resumes a killed run from the last step it
 finished, so make pnr can simply be started again.
 
 make synth_sta stops after synthesis and times the netlist with OpenSTA
-(syn/sta.tcl) at both corners with an ideal clock and no wires. Only data pins
-are timed, and paths that start at the reset synchronizer are left out,
-because that net is not buffered yet. Hold before the flow's repair is given
-for information only, so the verdict is on setup. It is the quick read of the
-whole block, because placement of 272,000 cells takes hours and more memory
-than a shared machine has.
+(syn/sta.tcl) at both corners with an ideal clock and no wires. It prints the
+same group lines as syn/corners.tcl, and the worst setup path at WC from flop
+to flop, port to flop, flop to port and port to port. Only data pins are
+timed, and paths that start at the reset synchronizer are left out, because
+that net is not buffered yet, so the asynchronous group is empty. Hold before
+the flow's repair is given for information only, so the verdict is on setup.
+It is the quick read of the whole block, because placement of 272,000 cells
+takes hours and more memory than a shared machine has.
 
 make synth runs synthesis and placement and reads timing after placement. The
 synthesized netlist carries the synchronized reset as one unbuffered net to

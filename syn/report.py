@@ -10,8 +10,10 @@ import sys
 # or report.py sta REPORT_DIR STA_LOG
 
 CORNERS = ["WC", "BC"]
-CHECKS = ["setup", "hold"]
-SLACK_KINDS = ["all", "reg2reg", "in2reg", "reg2out", "in2out"]
+CLOCK = "clk"
+CHECKS = {"setup": "max", "recovery": "max", "hold": "min", "removal": "min"}
+TABLE = [(CLOCK, "setup"), (CLOCK, "hold"), ("asynchronous", "recovery"), ("asynchronous", "removal")]
+SLACK_KINDS = ["reg2reg", "in2reg", "reg2out", "in2out"]
 
 
 def fail(message):
@@ -50,64 +52,92 @@ def metrics(path, stage, keys):
     return values
 
 
-# STA LOG OF SYNTH_STA
+# SLACK PER PATH GROUP
 
-def corner_line(fields, path, line, corners):
-    # CORNER <corner> <check> <slack> <from> <to>, or CORNER <corner> <check> none
-    if len(fields) < 4 or fields[1] not in CORNERS or fields[2] not in CHECKS:
-        fail("unparsed line in %s: %s" % (path, line.strip()))
-    key = (fields[1], fields[2])
-    if len(fields) == 4 and fields[3] == "none":
-        corners[key] = None
-        return
-    if len(fields) != 6:
-        fail("unparsed line in %s: %s" % (path, line.strip()))
+def path_figure(fields, path, line):
+    # <slack> <from> <to>, or none
+    if fields == ["none"]:
+        return None
     try:
-        corners[key] = (float(fields[3]), fields[4], fields[5])
+        if len(fields) == 3:
+            return (float(fields[0]), fields[1], fields[2])
     except ValueError:
+        pass
+    fail("unparsed line in %s: %s" % (path, line.strip()))
+
+
+def group_line(fields, path, line, groups):
+    # CORNER <corner> <group> <check> ..., where group all is the worst of every group
+    checks = {"all": ("max", "min"), "asynchronous": ("recovery", "removal")}
+    if len(fields) < 5 or fields[1] not in CORNERS or fields[3] not in checks.get(fields[2], ("setup", "hold")) \
+            or (fields[2], fields[3]) in groups.get(fields[1], {}):
         fail("unparsed line in %s: %s" % (path, line.strip()))
+    groups.setdefault(fields[1], {})[(fields[2], fields[3])] = path_figure(fields[4:], path, line)
 
 
-def check_corners(corners, path):
+def check_groups(groups, path):
+    # The clock group must be timed at every corner. The asynchronous group is
+    # empty where the reset port has its false path. The worst line of each
+    # delay must be the worst path over all groups.
     for corner in CORNERS:
-        for check in CHECKS:
-            if (corner, check) not in corners:
-                fail("no %s %s slack in %s" % (corner, check, path))
-            if corners[(corner, check)] is None:
-                fail("no timed %s path at %s in %s" % (check, corner, path))
+        lines = groups.get(corner, {})
+        for key in TABLE + [("all", "max"), ("all", "min")]:
+            if key not in lines:
+                fail("no %s %s line at %s in %s" % (key + (corner, path)))
+        for key in TABLE[:2]:
+            if lines[key] is None:
+                fail("no timed %s %s path at %s in %s" % (key + (corner, path)))
+        for delay in ("max", "min"):
+            slacks = [value[0] for (group, check), value in lines.items()
+                      if group != "all" and CHECKS[check] == delay and value is not None]
+            if lines[("all", delay)] is None or lines[("all", delay)][0] != min(slacks):
+                fail("worst %s path at %s is in no group line of %s" % (delay, corner, path))
 
+
+def print_groups(groups):
+    for corner in CORNERS:
+        lines = groups[corner]
+        for group, check in TABLE + [key for key in lines if key not in TABLE and key[0] != "all"]:
+            value = lines[(group, check)]
+            if value is None:
+                print("  %s %-12s %-8s no timed path" % (corner, group, check))
+            else:
+                print("  %s %-12s %-8s %8.1f ps  %s -> %s" % ((corner, group, check) + value))
+
+
+def negative_lines(groups, checks):
+    status = 0
+    for corner in CORNERS:
+        for (group, check), value in groups[corner].items():
+            if group != "all" and check in checks and value is not None and value[0] < 0:
+                print("FAIL negative %s %s slack at %s" % (group, check, corner))
+                status = 1
+    return status
+
+
+# STA LOG OF SYNTH_STA
 
 def sta_slacks(path):
     slacks = {}
-    corners = {}
+    groups = {}
     for line in open(need(path)):
         fields = line.split()
         if line.startswith("CORNER "):
-            corner_line(fields, path, line, corners)
-            continue
-        if not line.startswith("SLACK "):
-            continue
-        if len(fields) == 3 and fields[2] == "none" and fields[1] in SLACK_KINDS:
-            slacks[fields[1]] = None
-            continue
-        if len(fields) != 5 or fields[1] not in SLACK_KINDS:
-            fail("unparsed line in %s: %s" % (path, line.strip()))
-        try:
-            slacks[fields[1]] = (float(fields[2]), fields[3], fields[4])
-        except ValueError:
-            fail("unparsed line in %s: %s" % (path, line.strip()))
+            group_line(fields, path, line, groups)
+        elif line.startswith("SLACK "):
+            if len(fields) < 3 or fields[1] not in SLACK_KINDS:
+                fail("unparsed line in %s: %s" % (path, line.strip()))
+            slacks[fields[1]] = path_figure(fields[2:], path, line)
     for kind in SLACK_KINDS:
         if kind not in slacks:
             fail("no %s slack in %s" % (kind, path))
-    if slacks["all"] is None:
-        fail("no timed path in " + path)
-    check_corners(corners, path)
-    return slacks, corners
+    check_groups(groups, path)
+    return slacks, groups
 
 
 def report_sta(report_dir, sta_log):
     cells, flops = cell_counts(report_dir)
-    slacks, corners = sta_slacks(sta_log)
+    slacks, groups = sta_slacks(sta_log)
     print("after synthesis: %d cells, %d flops" % (cells, flops))
     print("setup slack at WC before placement, no wires:")
     for kind in SLACK_KINDS:
@@ -115,15 +145,10 @@ def report_sta(report_dir, sta_log):
             print("  %-8s no path" % kind)
         else:
             print("  %-8s %8.1f ps  %s -> %s" % ((kind,) + slacks[kind]))
-    print("worst slack per corner, ideal clock, no wires (hold before repair):")
-    for corner in CORNERS:
-        for check in CHECKS:
-            print("  %s %-5s %8.1f ps  %s -> %s" % ((corner, check) + corners[(corner, check)]))
-    status = 0
-    for corner in CORNERS:
-        if corners[(corner, "setup")][0] < 0:
-            print("FAIL negative setup slack at " + corner)
-            status = 1
+    print("worst slack per corner and path group, ideal clock, no wires (hold before repair):")
+    print_groups(groups)
+    # Hold is repaired after placement, so only the maximum delay checks count here.
+    status = negative_lines(groups, ("setup", "recovery"))
     print("PASS" if status == 0 else "FAIL")
     sys.exit(status)
 
@@ -140,20 +165,20 @@ def route_drc(log_dir):
 
 def corner_log(log_dir):
     path = need(os.path.join(log_dir, "corners.log"))
-    corners = {}
+    groups = {}
     unrouted = None
     for line in open(path):
         fields = line.split()
         if line.startswith("CORNER "):
-            corner_line(fields, path, line, corners)
+            group_line(fields, path, line, groups)
         elif line.startswith("UNROUTED "):
             if len(fields) != 2 or not fields[1].isdigit():
                 fail("unparsed line in %s: %s" % (path, line.strip()))
             unrouted = int(fields[1])
-    check_corners(corners, path)
+    check_groups(groups, path)
     if unrouted is None:
         fail("no unrouted net count in " + path)
-    return corners, unrouted
+    return groups, unrouted
 
 
 PORT_DECL = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
@@ -232,31 +257,25 @@ def report_pnr(report_dir, log_dir, work_dir):
     finish = metrics(os.path.join(log_dir, "6_report.json"), "finish",
                      ["design__instance__count", "design__instance__area"])
     drc = route_drc(log_dir)
-    corners, unrouted = corner_log(log_dir)
+    groups, unrouted = corner_log(log_dir)
     seconds = flow_seconds(log_dir)
     commit = read_word(os.path.join(work_dir, "commit"))
     ports = port_delays(report_dir.replace("/reports/", "/results/"))
     print("after synthesis: %d cells, %d flops" % (cells, flops))
     print("routed: %d instances, %.1f um2 of cells" % (
         finish["design__instance__count"], finish["design__instance__area"]))
-    for corner in CORNERS:
-        for check in CHECKS:
-            print("  %s %-5s %8.1f ps  %s -> %s" % ((corner, check) + corners[(corner, check)]))
+    print_groups(groups)
     print("ports with minimum and maximum delays: %d, clock apart" % ports)
     print("router DRC violations: %d" % drc)
     print("unrouted nets: %d" % unrouted)
     print("flow time: %.0f min, RTL commit %s" % (seconds / 60, commit))
     row = [os.path.basename(os.path.normpath(work_dir)), str(cells), str(flops),
            "%.0f" % finish["design__instance__area"]]
-    row += ["%.1f" % corners[(corner, check)][0] for corner in CORNERS for check in CHECKS]
+    row += ["none" if groups[corner][key] is None else "%.1f" % groups[corner][key][0]
+            for corner in CORNERS for key in TABLE]
     row += [str(drc), "%.0f" % (seconds / 60), commit]
     open(os.path.join(work_dir, "pnr.row"), "w").write(" ".join(row) + "\n")
-    status = 0
-    for corner in CORNERS:
-        for check in CHECKS:
-            if corners[(corner, check)][0] < 0:
-                print("FAIL negative %s slack at %s" % (check, corner))
-                status = 1
+    status = negative_lines(groups, CHECKS)
     if drc != 0:
         print("FAIL router DRC violations")
         status = 1

@@ -22,30 +22,20 @@ if {[llength $reset_cells] > 0} {
   set_false_path -from $reset_cells
 }
 
-proc path_line {label path_end} {
-  if {$path_end eq ""} {
-    puts "$label none"
-    return
-  }
-  set slack [format %.1f [get_property $path_end slack]]
-  set from [get_full_name [get_property $path_end startpoint]]
-  set to [get_full_name [get_property $path_end endpoint]]
-  puts "$label $slack $from $to"
-}
+source [file join [file dirname [file normalize [info script]]] slack.tcl]
 
 # SUMMARY
-path_line "SLACK all" [lindex [find_timing_paths -path_delay max -corner WC] 0]
-path_line "SLACK reg2reg" [lindex [find_timing_paths -path_delay max -corner WC \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins]] 0]
-path_line "SLACK in2reg" [lindex [find_timing_paths -path_delay max -corner WC \
-  -from [all_inputs -no_clocks] -to [all_registers -data_pins]] 0]
-path_line "SLACK reg2out" [lindex [find_timing_paths -path_delay max -corner WC \
-  -from [all_registers -clock_pins] -to [all_outputs]] 0]
-path_line "SLACK in2out" [lindex [find_timing_paths -path_delay max -corner WC \
-  -from [all_inputs -no_clocks] -to [all_outputs]] 0]
+set clock_pins [all_registers -clock_pins]
+set data_pins [all_registers -data_pins]
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+foreach {kind from to} [list reg2reg $clock_pins $data_pins in2reg $inputs $data_pins \
+  reg2out $clock_pins $outputs in2out $inputs $outputs] {
+  slack_line "SLACK $kind" [lindex [find_timing_paths -path_delay max -corner WC -sort_by_slack \
+    -from $from -to $to] 0]
+}
 foreach corner {WC BC} {
-  path_line "CORNER $corner setup" [lindex [find_timing_paths -path_delay max -corner $corner] 0]
-  path_line "CORNER $corner hold" [lindex [find_timing_paths -path_delay min -corner $corner] 0]
+  group_slacks $corner
 }
 report_tns -digits 1
 
