@@ -86,16 +86,17 @@ Missed or unmeasured targets
 * The convergence run on the product build 1_1_1 with echo, the far end
   talking from the first symbol and +/-200 ppm has not been run.
 * The routed layout is incomplete. Of the pieces of ``make pnr_units`` only
-  pk_seq_strobe, pk_mon_recip and pk_lc were routed, each with every net
-  routed, no DRC violation and positive slack at both corners. pk_mon_region
-  stops in clock tree synthesis, because its input registers fail hold by up
-  to 127.6 ps once the clock tree is built and the flow's hold repair reaches
-  its buffer limit. The 20 ps minimum input delay of the constraints does not
-  include the clock insertion delay that the launching flop next to the piece
-  would see. pk_dfe and pk_ffe were positive at both corners after global
-  route, but the detailed route of pk_dfe ran out of memory twice. The other
-  pieces were not finished. The logic that pk_mon, pk_ec and pk_adapt keep
-  outside their submodules is in no piece.
+  pk_seq_strobe, pk_mon_recip and pk_lc were routed from the current RTL,
+  each with every net routed, no DRC violation and positive setup and hold
+  at both corners. rst_n has its false path in a piece, so no piece times a
+  recovery or removal check. pk_mon_region stops in clock tree synthesis,
+  because its input registers fail hold by up to 137.6 ps once the clock tree
+  is built and the flow's hold repair reaches its buffer limit. The 20 ps
+  minimum input delay of the constraints does not include the clock
+  insertion delay that the launching flop next to the piece would see. The
+  detailed route of pk_dfe ran out of memory beside the testbench builds.
+  The other pieces were not run. The logic that pk_mon, pk_ec and pk_adapt
+  keep outside their submodules is in no piece.
 * The whole block (build 1_1_1) was synthesized and timed without wires only,
   from main before the registered APB read, the timing anchor and the
   symbol-error canceller. It has not been placed, routed or timed with a

@@ -188,13 +188,10 @@ Results
 Routed pieces
 ~~~~~~~~~~~~~
 
-Each row is one run of ``make pnr SYN_TOP=<piece>`` in build 1_1_1 on three
-threads, checked by syn/report.py (``make pnr_report``). Slack is in ps from
-the final database with extracted parasitics and propagated clocks. Area is
-the cell area in um2. Flow time is the sum of the step times, so it leaves
-out a step that was killed and run again. The commit is the tree the piece was
-laid out from. 51dfa12, e1eb962 and dae2601 carry the RTL of main at 51dfa12,
-51dfa12 and 43fd122.
+The pieces below were laid out by ``make pnr_units`` in build 1_1_1 on four
+threads from the RTL of main at 5b74229 and judged by ``make pnr_report``.
+Area is the cell area in um2, and the flow time is the sum of the step times.
+Every routed piece has both delays on every port.
 
 .. list-table::
    :header-rows: 1
@@ -203,96 +200,124 @@ laid out from. 51dfa12, e1eb962 and dae2601 carry the RTL of main at 51dfa12,
      - cells
      - flops
      - area
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
      - DRC
+     - unrouted nets
      - flow time
-     - commit
+     - verdict
    * - pk_seq_strobe
      - 195
      - 48
      - 41
-     - 924.1
-     - 19.4
-     - 1075.0
-     - 21.5
+     - 0
      - 0
      - 4 min
-     - 51dfa12
+     - pass
    * - pk_mon_recip
      - 564
      - 75
      - 86
-     - 1737.4
-     - 14.9
-     - 1941.5
-     - 11.4
      - 0
-     - 12 min
-     - dae2601
+     - 0
+     - 5 min
+     - pass
    * - pk_lc
      - 4,419
      - 299
      - 574
-     - 883.0
-     - 15.5
-     - 1551.3
-     - 11.2
      - 0
-     - 22 min
-     - dae2601
+     - 0
+     - 15 min
+     - pass
 
-Every routed piece has every net routed and both delays on every port.
-
-Pieces that did not finish
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Slack is in ps from the final database with extracted parasitics and
+propagated clocks. Setup and hold are those of the clock group, and no other
+group holds a path. rst_n has its false path in every piece, so the
+asynchronous group is empty and recovery and removal are not timed.
 
 .. list-table::
    :header-rows: 1
 
    * - piece
-     - cells
-     - state
-   * - pk_dfe
-     - 30,024
-     - from 51dfa12. Setup slack 155.5 ps and hold 27.8 ps after global route.
-       The detailed route was killed twice when the machine ran out of
-       memory, after 50 and 60 minutes at a peak of 8.4 GB.
-   * - pk_ffe
-     - 32,541
-     - from e1eb962. Setup slack 600.0 ps and hold 29.9 ps after global route.
-       Stopped before the detailed route to leave memory to pk_dfe.
-   * - pk_mon_region
-     - 4,016
-     - from dae2601. Stops in clock tree synthesis (RSZ-0060). After the clock
-       tree 187 flops fail hold by up to 127.6 ps, all of them first-stage
-       registers loaded from input ports through little or no logic
-       (mon_rmax_s1, mon_a1_mag_s1 and the like). The 20 ps minimum input
-       delay sees none of the clock insertion delay that these flops get. The
-       hold repair stops at its buffer limit of 889 buffers, 15 ps short.
-   * - pk_mon_prop
-     - 16,832
-     - from dae2601. Setup slack 644.9 ps and hold 27.1 ps after global route.
-       In the detailed route when these notes were written.
-   * - pk_seq
-     - 
-     - from dae2601, running when these notes were written
-   * - pk_mon_project, pk_mon_bank, pk_regs, pk_tr
-     - 
-     - queued in ``make pnr_units`` from dae2601 behind pk_mon_prop
-   * - pk_ec_store, pk_adapt_sens, pk_adapt_lane
-     - 
-     - not started, for lack of time
+     - corner
+     - setup
+     - hold
+     - recovery
+     - removal
+   * - pk_seq_strobe
+     - WC
+     - 924.1
+     - 19.4
+     - not timed
+     - not timed
+   * - pk_seq_strobe
+     - BC
+     - 1075.0
+     - 21.5
+     - not timed
+     - not timed
+   * - pk_mon_recip
+     - WC
+     - 1737.4
+     - 14.9
+     - not timed
+     - not timed
+   * - pk_mon_recip
+     - BC
+     - 1941.5
+     - 11.4
+     - not timed
+     - not timed
+   * - pk_lc
+     - WC
+     - 883.0
+     - 15.5
+     - not timed
+     - not timed
+   * - pk_lc
+     - BC
+     - 1551.3
+     - 11.2
+     - not timed
+     - not timed
+
+The worst setup and hold paths of these pieces all start at an input port.
+In pk_lc, setup is limited by ec_resid to the product register lc_prod_s1 and
+hold by seq_agc_enable to the AGC accumulator.
+
+Pieces not routed
+~~~~~~~~~~~~~~~~~
+
+pk_mon_region (4,016 cells, 399 flops, RTL of main at 5b74229) stops in clock
+tree synthesis in ``make pnr_units`` with RSZ-0060. Once the clock tree is
+built, 187 endpoints fail hold, with the worst at -137.6 ps (in_rmax[18] to
+mon_rmax_s1[18]). Every one of them is a first-stage register fed from an
+input port (mon_rmax_s1, mon_rsq_s1, mon_a1_mag_s1, mon_a2_mag_s1,
+mon_p1_mag_s1, mon_p2_mag_s1, mon_bound_s1). The 20 ps minimum input delay
+sees none of the clock insertion delay that these flops get. The hold repair
+stops at its limit of 889 buffers with -15.1 ps left (in_p1[1] to
+mon_p1_mag_s1[1]). Setup is positive throughout.
+
+pk_dfe (30,955 cells, 2,098 flops) was laid out by ``make pnr SYN_TOP=pk_dfe``
+from bf9503f, whose RTL differs from 5b74229 only in pk_dfe, which keeps its
+decision ports through a restart. After global route the flow reports a
+setup slack of 238.8 ps and a hold slack of 26.0 ps, the worst of both
+corners. The detailed route did not finish. It was stopped twice for memory
+while a top-level testbench was being built beside it, the second time at
+7.0 GB after 20 % of its first pass.
+
+The other pieces (pk_ffe, pk_seq, pk_tr, pk_regs, pk_mon_bank, pk_mon_prop,
+pk_mon_project, pk_ec_store, pk_adapt_sens and pk_adapt_lane) were not laid
+out from this RTL.
 
 Whole block
 ~~~~~~~~~~~
 
 The whole block in build 1_1_1 was synthesized by ``make synth_sta
-SYN_TOP=pk_dfe_top`` from the RTL of main at 51dfa12, and the syn/sta.tcl of
-these notes timed the netlist at both corners. Slack is without wires and with
-an ideal clock, and hold is before the flow's repair.
+SYN_TOP=pk_dfe_top`` from the RTL of main at 51dfa12 and timed at both
+corners. Slack is without wires and with an ideal clock, and hold is before
+the flow's repair. Recovery and removal checks are off there and the
+constraints set no other exception, so the figures are those of the clock
+group.
 
 .. list-table::
    :header-rows: 1

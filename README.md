@@ -105,9 +105,9 @@ flock, gcc and Python 3 with NumPy and SciPy. Without ccache the builds run unca
 | `make accuracy`, `make accuracy_cold`, `make convergence` | the full target runs against the float64 tables from a warm and from a cold start, outside CI |
 | `make float_timing`, `make float_echo` | the float64 models of the timing loop and of the echo canceller's update |
 | `make test_top_long` | the long echo and timing runs, outside CI |
-| `make synth`, `make pnr`, `make pnr_units` | the stock OpenROAD flow on ASAP7, the whole block or one piece (`SYN_TOP`), or every piece in turn (see `doc/physical.rst`) |
+| `make synth`, `make pnr`, `make pnr_units`, `make pnr_report` | the stock OpenROAD flow on ASAP7, the whole block or one piece (`SYN_TOP`), or every piece in turn, and the verdict of a finished layout (see `doc/physical.rst`) |
 | `make gate_x`, `make gate_test` | the synthesized netlist of build 1_1_1 leaving reset from X in Icarus, and one top-level test on it |
-| `make synth_sta` | the flow's synthesis and an OpenSTA check of the netlist at the slow corner, before placement |
+| `make synth_sta` | the flow's synthesis and an OpenSTA check of the netlist at both corners, before placement |
 | `make cases`, `make float_tables` | regenerate the channel set, coefficient banks and float64 tables |
 
 ## Measured results
@@ -139,7 +139,7 @@ not measured (see `doc/known_issues.rst`).
 | mutants | 45 of 45 killed, none waived; rows M55 to M59 drawn for the lines changed since the last draw | 30 drawn, at most 2 waived | `make mutants` |
 | size after synthesis, build 1_1_1, main before the registered APB read, the timing anchor and the symbol-error canceller | 272,200 cells, 27,227 flops | | `make synth_sta` |
 | slack before placement, same netlist, no wires | setup 361.0 ps at WC and 789.4 ps at BC; hold 30.3 and 23.7 ps before repair | no negative slack | `make synth_sta` |
-| routed pieces | pk_seq_strobe, pk_mon_recip and pk_lc: every net routed, no DRC violation, positive setup and hold at WC and BC; pk_mon_region fails hold in clock tree synthesis; the other pieces did not finish | every net routed, no DRC, no negative slack | `make pnr_units` |
+| routed pieces, build 1_1_1 | pk_seq_strobe, pk_mon_recip and pk_lc from 5b74229: every net routed, no DRC violation, positive setup and hold at WC and BC (smallest hold 11.2 ps, pk_lc at BC), recovery and removal not timed in a piece; pk_mon_region from 5b74229 fails hold after clock tree synthesis (worst -137.6 ps, -15.1 ps when the hold repair stops); pk_dfe from bf9503f not finished (stopped in the detailed route); the other pieces not run | every net routed, no DRC, no negative slack | `make pnr_units`, `make pnr_report`, `make pnr` |
 | netlist from X in Icarus | every control output known through reset, BUILD read correct, on the netlist before the test-mode pin | | `make gate_x` |
 
 ## Documents
