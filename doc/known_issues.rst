@@ -155,6 +155,23 @@ Design limits
 Verification gaps
 -----------------
 
+* A checker assertion at the top level does not fail its run. Verilator
+  reports the $error and runs on (``+verilator+error+limit+1000``), and a
+  run passes on its PASS line. Only the judgement of a known failure counts
+  checker messages. In the runs of ``make test`` the only assertions that
+  fire are the APB master checks of pk_regs_chk (access phase without a setup
+  phase, address changed between setup and access) in reset_apb_edges, whose
+  setup phase in the last reset cycle the specification allows.
+* An interpolant that leaves the interpolator in the first cycle of a
+  restart is dropped by the FFE, but its slip and its interpolator
+  saturation are still counted (CNT_SLIP, CNT_SAT_TR, EVENT.SAT). The
+  specification counts a slip in the cycle its interpolant leaves the
+  interpolator and does not say whether a restart in that cycle drops it.
+  No test places a restart there.
+* The loop-clamp saturation of timing recovery reaches CNT_SAT_TR about 7
+  cycles after the dec_strobe of its decision, and the reference model
+  counts it at the dec_strobe. A restart inside those cycles drops the count
+  in the RTL only. No test places a restart there.
 * Register values without a fixed event cycle (status, counters, causes, MSE,
   SNR) are compared within the 8 cycles the specification allows, not cycle by
   cycle, and two saturations of different classes in one cycle may be counted
