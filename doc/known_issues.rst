@@ -4,8 +4,9 @@ Known issues
 Every unit of the block is built and runs at the top level in the five shipped
 builds. The items below are what does not work yet, what was not measured and
 what a reviewer should know. Tests that fail are listed in ``TOP_XFAIL`` of
-``dv/mk/top.mk``: they run in every ``make test`` and are reported, but do not
-fail it.
+``dv/mk/top.mk`` with the words of their expected errors. They run in every
+``make test`` and are reported, but do not fail it as long as every error of
+the run is one of those, and no checker assertion fires.
 
 Failing tests
 -------------
