@@ -251,6 +251,14 @@ per-landing run.
    * - reset_hard, reset_soft
      - rst_n alone and restart alone in mid-traffic, with an APB access and an
        ADC strobe in the first cycle after each
+   * - reset_dec_hold
+     - restarts whose first cycle is the cycle of the next dec_strobe on the
+       32-cycle symbol grid: six CTRL.RESTART writes with the access phase in
+       the cycle before, then internal restarts from a short AGC budget under
+       CTRL.AUTO_RESTART at three cursors, with channel and random banks. The
+       decision ports must still show the last emitted symbol in that cycle.
+       The test fails unless every write and every auto restart round met
+       such a cycle
    * - strobe_offgrid, strobe_missing, strobe_stop_data, strobe_stop_agc, strobe_budget
      - off-grid and missing strobes, stopped strobes in AGC and in DATA,
        watchdogs, counters, alarm, lock drop and budget expiry

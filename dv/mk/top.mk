@@ -31,6 +31,7 @@ TOP_TESTS := \
 	apb_regs:0_0_1:31 apb_errors:0_0_1:32 apb_commit:0_0_1:33 apb_capture:0_0_1:34 \
 	apb_read_events:0_0_1:37 \
 	reset_hard:0_0_1:41 reset_soft:0_0_1:42 reset_apb_edges:0_0_1:43 reset_test_mode:0_0_1:44 \
+	reset_dec_hold:0_0_1:45 reset_dec_hold:0_0_0:46 reset_dec_hold:1_1_1:47 \
 	strobe_offgrid:0_0_1:51 strobe_missing:0_0_1:52 strobe_stop_data:0_0_1:53 \
 	strobe_stop_agc:0_0_1:54 strobe_budget:0_0_1:55 strobe_budget_states:0_0_1:56 \
 	bank_restart:0_0_1:61 bank_rollback_cmd:0_0_1:62 bank_rollback_mse:0_0_1:63 \

@@ -295,6 +295,7 @@ task automatic run_test(input string name);
     "reset_soft": test_reset_soft();
     "reset_apb_edges": test_reset_apb_edges();
     "reset_test_mode": test_reset_test_mode();
+    "reset_dec_hold": test_reset_dec_hold();
     "strobe_offgrid": test_strobe_offgrid();
     "strobe_missing": test_strobe_missing();
     "strobe_stop_data": test_strobe_stop_data();

@@ -357,3 +357,157 @@ task automatic test_reset_test_mode();
   async_reset_pulse(0, 2);
   rd(R_BUILD, d);
 endtask
+
+// DECISION PORTS THROUGH A RESTART ON A STROBE CYCLE
+// The timing loop is off, so there are no slips and the next dec_strobe lies 32 cycles after
+// the last one. A restart whose first cycle falls there suppresses that symbol, and the value
+// ports must still show the symbol emitted before it.
+
+typedef struct {
+  longint c;
+  bit [2:0] symbol;
+  bit [11:0] soft_value;
+  bit [11:0] error_value;
+} dec_seen_t;
+
+int n_hold_written = 0;  // restarts from CTRL on a strobe cycle
+int n_hold_internal = 0;  // internal restarts on a strobe cycle
+
+function automatic void note_decision(inout dec_seen_t seen);
+  seen.c = cyc;
+  seen.symbol = dec_symbol;
+  seen.soft_value = dec_soft;
+  seen.error_value = dec_error;
+endfunction
+
+// Returns at a dec_strobe that comes 32 cycles after the one before it
+task automatic wait_strobe_pair(output dec_seen_t last);
+  longint previous;
+  longint limit = cyc + 4000;
+  last.c = -1;
+  while (cyc < limit) begin
+    @(negedge clk);
+    if (dec_strobe !== 1'b1) continue;
+    previous = last.c;
+    note_decision(last);
+    if (previous >= 0 && last.c - previous == 32) return;
+  end
+  fail("no two dec_strobes 32 cycles apart");
+endtask
+
+task automatic check_restart_hold(input longint d, input dec_seen_t last, input string kind);
+  if (dec_strobe !== 1'b0) fail($sformatf("dec_strobe in the %s restart cycle %0d", kind, d));
+  if (dec_symbol !== last.symbol || dec_soft !== last.soft_value ||
+      dec_error !== last.error_value)
+    fail($sformatf(
+         "%s restart in cycle %0d, 32 cycles after the dec_strobe in %0d: symbol %0d soft 0x%03h error 0x%03h, expected the held symbol %0d soft 0x%03h error 0x%03h",
+         kind, d, last.c, dec_symbol, dec_soft, dec_error, last.symbol, last.soft_value,
+         last.error_value));
+endtask
+
+// CTRL.RESTART with its access phase in the cycle before the next strobe cycle d
+task automatic restart_on_strobe();
+  dec_seen_t last;
+  longint d;
+  wait_strobe_pair(last);
+  if (last.c < 0) return;
+  d = last.c + 32;
+  u_apb.align_access(d - 1);
+  wr(R_CTRL, CTRL_HOLD);
+  wait_until(d);
+  #0.2;
+  if (u_apb.last_access_cycle != d - 1 || model_restart_last != d) begin
+    fail($sformatf("restart write for cycle %0d completed in %0d, model restart in %0d", d,
+                   u_apb.last_access_cycle, model_restart_last));
+    return;
+  end
+  n_hold_written++;
+  check_restart_hold(d, last, "written");
+endtask
+
+// A bank from the channel case or a random one, written during restart
+task automatic hold_bank(input int cursor, input bit random);
+  bit [15:0] gain;
+  wr(R_CURSOR, cursor);
+  if (random) begin
+    random_bank();
+    wr(R_AGC_GAIN, 32'h800);
+  end else begin
+    load_coefs(link_channel, cursor, gain);
+    wr(R_AGC_GAIN, 32'(gain));
+  end
+  load_bank();
+endtask
+
+task automatic test_reset_dec_hold();
+  int written_cursors[6] = '{3, 1, 8, 5, 12, 2};
+  int internal_cursors[3] = '{3, 6, 1};
+  bit [31:0] d;
+  src_init(4, 0.002);
+  u_tx.start(11, seed);  // keeps the transmit watchdog quiet with the echo canceller
+  reset_dut();
+  configure_link(3);
+  start_link(600);
+  wait_decisions(40);
+
+  // restart written so that its first cycle is a strobe cycle
+  foreach (written_cursors[i]) begin
+    restart_on_strobe();
+    wait_cycles(10 + $urandom % 40);
+    hold_bank(written_cursors[i], i % 2 == 0);
+    release_restart(CTRL_RUN);
+    wait_decisions(20 + $urandom % 20);
+  end
+
+  // AGC never ends and its budget restarts the link every 32 B + 1 cycles, one cycle later on
+  // the ADC grid each time, so one restart in 16 falls on a strobe cycle
+  wr(R_CTRL, CTRL_HOLD);
+  wr(R_AGC_LEN, 32'hF_FFFF);
+  foreach (internal_cursors[i]) begin
+    int budget = 6 + $urandom % 4;
+    int hits = 0;
+    longint entry;
+    longint r;
+    hold_bank(internal_cursors[i], i % 2 == 1);
+    wr(R_BUDGET_AGC, budget);
+    release_restart(CTRL_RUN | (32'd1 << CTRL_AUTO_RESTART));
+    entry = u_apb.last_access_cycle + 1;
+    for (int n = 0; n < 40 && hits < 2; n++) begin
+      dec_seen_t last;
+      last.c = -1;
+      r = entry + 32 * budget;
+      while (cyc < r) begin
+        @(negedge clk);
+        if (cyc < r && dec_strobe === 1'b1) note_decision(last);
+      end
+      #0.2;
+      if (model_restart_last != r) begin
+        fail($sformatf(
+             "internal restart expected in cycle %0d with budget %0d, the model had it in %0d", r,
+             budget, model_restart_last));
+        break;
+      end
+      if (last.c >= 0 && last.c + 32 == r) begin
+        hits++;
+        n_hold_internal++;
+        check_restart_hold(r, last, "internal");
+      end
+      entry = r + 1;
+    end
+    if (hits == 0)
+      fail($sformatf("no internal restart fell on a strobe cycle at cursor %0d and budget %0d",
+                     internal_cursors[i], budget));
+    wr(R_CTRL, CTRL_HOLD);
+  end
+
+  // the grid of 32 cycles holds only without slips
+  qrd(12'(R_CNT + 4 * CNT_SLIP), d);
+  if (d != 0) fail($sformatf("%0d slips in a run without the timing loop", d));
+  read_monitors();
+  $display("[tb] restarts on a strobe cycle: %0d written, %0d internal", n_hold_written,
+           n_hold_internal);
+  if (n_hold_written != $size(written_cursors))
+    fail($sformatf("%0d of %0d written restarts fell on a strobe cycle", n_hold_written,
+                   $size(written_cursors)));
+  min_decisions = 200;
+endtask
