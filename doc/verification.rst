@@ -41,8 +41,9 @@ Testbench
        cursor basepoint of every symbol for the latency checker
    * - top testbench
      - dv/tb/pk_tb_top.sv, dv/tb/pk_tb_lib.svh
-     - clock, reset, scoreboard of every decision, latency checker, cycle
-       watchdog, test selection by ``+TEST``
+     - clock, reset, scoreboard of every decision, hold check of the
+       decision ports, latency checker, cycle watchdog, test selection by
+       ``+TEST``
    * - APB master
      - dv/tb/pk_apb_bfm.sv
      - reads, writes and expected errors, idle cycles and back-to-back
@@ -223,14 +224,16 @@ Top-level tests
 ---------------
 
 Every top-level test compares each decision, soft value and error with the
-model and checks its latency. Register reads that the specification lets
-follow their events within 8 cycles are compared with the model's values over
-those cycles. A counter may also read any value inside one step of the model,
-because a sample saturation and a symbol saturation of one class in the same
-cycle both count and may reach the register in different cycles. The list in
-``dv/mk/top.mk`` names the build of each run. ``make test_top_long`` runs the
-long versions of the echo and timing tests (``+LEN=20``), outside the
-per-landing run.
+model and checks its latency. In every cycle without dec_strobe the testbench
+also checks that dec_symbol, dec_soft and dec_error keep their value, except
+that a restart clears them to zero at the edge that ends its first cycle.
+Register reads that the specification lets follow their events within 8
+cycles are compared with the model's values over those cycles. A counter may
+also read any value inside one step of the model, because a sample saturation
+and a symbol saturation of one class in the same cycle both count and may
+reach the register in different cycles. The list in ``dv/mk/top.mk`` names
+the build of each run. ``make test_top_long`` runs the long versions of the
+echo and timing tests (``+LEN=20``), outside the per-landing run.
 
 .. list-table::
    :header-rows: 1

@@ -174,10 +174,11 @@ module pk_tb_top;
   bit in_reset;
   bit model_restart = 1;  // restart state of the model in the current cycle
   longint model_restart_last = -1;  // last cycle of restart in the model
-  bit hold_valid = 0;
-  bit [2:0] held_symbol;
-  bit [11:0] held_soft;
-  bit [11:0] held_error;
+  bit port_restart_q = 1;  // the cycle before was in reset or restart
+  bit port_clear_q = 0;  // the cycle before was the first of a restart
+  bit [2:0] port_symbol_q = 0;
+  bit [11:0] port_soft_q = 0;
+  bit [11:0] port_error_q = 0;
   bit strict_reads = 0;
   bit trace = 0;
 
@@ -228,6 +229,11 @@ module pk_tb_top;
     longint t_cursor;
     longint t;
     len_read_t r;
+    bit restart_before;
+    bit [2:0] symbol_exp;
+    bit [11:0] soft_exp;
+    bit [11:0] error_exp;
+    string where;
     if (tb_test_mode) in_reset = !rst_n;
     else in_reset = !(rst_n && rst_edge[0] && rst_edge[1]);
     in = '0;
@@ -243,6 +249,9 @@ module pk_tb_top;
     in.apb_wdata = pwdata;
     in.apb_strb = pstrb;
     model.step(cyc, in, o);
+`ifdef PK_MODEL_ONLY
+    restart_before = model_restart;
+`endif
     model_restart = in_reset || o.restart;
     if (!in_reset && o.restart) model_restart_last = cyc;
 `ifdef PK_MODEL_ONLY
@@ -254,7 +263,7 @@ module pk_tb_top;
       mo_dec_soft = o.dec_soft;
       mo_dec_error = o.dec_error;
     end
-    if (in_reset || o.restart && !o.dec_strobe) begin
+    if (in_reset || restart_before && !o.dec_strobe) begin
       mo_dec_symbol = 0;
       mo_dec_soft = 0;
       mo_dec_error = 0;
@@ -273,7 +282,11 @@ module pk_tb_top;
       if (dec_strobe !== 1'b0 || dec_symbol !== 3'd0 || dec_soft !== 12'd0 || dec_error !== 12'd0)
         fail("decision outputs not low in reset");
       if (lock !== 1'b0 || alarm !== 1'b0) fail("lock or alarm not low in reset");
-      hold_valid = 0;
+      port_restart_q = 1;
+      port_clear_q = 0;
+      port_symbol_q = 0;
+      port_soft_q = 0;
+      port_error_q = 0;
       lat_grid = 0;
       lat_count = 0;
       cursor_reg = 0;
@@ -321,17 +334,27 @@ module pk_tb_top;
                n_dec_checked, dec_symbol, $signed(dec_soft), $signed(dec_error), o.dec_symbol,
                $signed(o.dec_soft), $signed(o.dec_error)));
       end
-      if (dec_strobe === 1'b1) begin
-        hold_valid = 1;
-        held_symbol = dec_symbol;
-        held_soft = dec_soft;
-        held_error = dec_error;
-      end else if (o.restart) begin
-        hold_valid = 0;
-      end else if (hold_valid) begin
-        if (dec_symbol !== held_symbol || dec_soft !== held_soft || dec_error !== held_error)
-          fail("decision outputs changed without dec_strobe");
+      // PORT HOLD
+      // Without dec_strobe the value ports keep their value. A restart, the internal one
+      // included, clears them at the edge that ends its first cycle.
+      if (dec_strobe !== 1'b1) begin
+        symbol_exp = port_clear_q ? 3'd0 : port_symbol_q;
+        soft_exp = port_clear_q ? 12'd0 : port_soft_q;
+        error_exp = port_clear_q ? 12'd0 : port_error_q;
+        if (port_clear_q) where = " after the first restart cycle";
+        else if (o.restart && !port_restart_q) where = " in the first restart cycle";
+        else if (o.restart) where = " in restart";
+        else where = "";
+        if (dec_symbol !== symbol_exp || dec_soft !== soft_exp || dec_error !== error_exp)
+          fail($sformatf(
+               "decision outputs changed without dec_strobe%s: symbol %0d soft 0x%03h error 0x%03h, expected symbol %0d soft 0x%03h error 0x%03h",
+               where, dec_symbol, dec_soft, dec_error, symbol_exp, soft_exp, error_exp));
       end
+      port_clear_q = o.restart && !port_restart_q;
+      port_restart_q = o.restart;
+      port_symbol_q = dec_symbol;
+      port_soft_q = dec_soft;
+      port_error_q = dec_error;
 
       // LATENCY
       if (o.restart) begin
