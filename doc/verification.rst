@@ -227,13 +227,15 @@ Every top-level test compares each decision, soft value and error with the
 model and checks its latency. In every cycle without dec_strobe the testbench
 also checks that dec_symbol, dec_soft and dec_error keep their value, except
 that a restart clears them to zero at the edge that ends its first cycle.
-Register reads that the specification lets follow their events within 8
-cycles are compared with the model's values over those cycles. A counter may
-also read any value inside one step of the model, because a sample saturation
-and a symbol saturation of one class in the same cycle both count and may
-reach the register in different cycles. The list in ``dv/mk/top.mk`` names
-the build of each run. ``make test_top_long`` runs the long versions of the
-echo and timing tests (``+LEN=20``), outside the per-landing run.
+After an automatic restart the clear is accepted up to 8 cycles late, because
+the model does not place every automatic restart to the cycle. Register reads
+that the specification lets follow their events within 8 cycles are compared
+with the model's values over those cycles. A counter may also read any value
+inside one step of the model, because a sample saturation and a symbol
+saturation of one class in the same cycle both count and may reach the
+register in different cycles. The list in ``dv/mk/top.mk`` names the build of
+each run. ``make test_top_long`` runs the long versions of the echo and timing
+tests (``+LEN=20``), outside the per-landing run.
 
 .. list-table::
    :header-rows: 1

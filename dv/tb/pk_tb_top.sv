@@ -175,7 +175,9 @@ module pk_tb_top;
   bit model_restart = 1;  // restart state of the model in the current cycle
   longint model_restart_last = -1;  // last cycle of restart in the model
   bit port_restart_q = 1;  // the cycle before was in reset or restart
-  bit port_clear_q = 0;  // the cycle before was the first of a restart
+  bit port_auto_q = 0;  // the model restarts itself in this cycle
+  longint port_clear_from = -1;  // cycles in which the decision ports may clear
+  longint port_clear_by = -1;
   bit [2:0] port_symbol_q = 0;
   bit [11:0] port_soft_q = 0;
   bit [11:0] port_error_q = 0;
@@ -230,9 +232,8 @@ module pk_tb_top;
     longint t;
     len_read_t r;
     bit restart_before;
-    bit [2:0] symbol_exp;
-    bit [11:0] soft_exp;
-    bit [11:0] error_exp;
+    bit held;
+    bit cleared;
     string where;
     if (tb_test_mode) in_reset = !rst_n;
     else in_reset = !(rst_n && rst_edge[0] && rst_edge[1]);
@@ -283,7 +284,9 @@ module pk_tb_top;
         fail("decision outputs not low in reset");
       if (lock !== 1'b0 || alarm !== 1'b0) fail("lock or alarm not low in reset");
       port_restart_q = 1;
-      port_clear_q = 0;
+      port_auto_q = 0;
+      port_clear_from = -1;
+      port_clear_by = -1;
       port_symbol_q = 0;
       port_soft_q = 0;
       port_error_q = 0;
@@ -336,22 +339,32 @@ module pk_tb_top;
       end
       // PORT HOLD
       // Without dec_strobe the value ports keep their value. A restart, the internal one
-      // included, clears them at the edge that ends its first cycle.
+      // included, clears them at the edge that ends its first cycle. The model places the
+      // automatic restart of a budget only to within a few cycles, so after one the clear is
+      // taken up to LEN_WINDOW cycles late.
+      if (o.restart && !port_restart_q) begin
+        port_clear_from = cyc + 1;
+        port_clear_by = port_auto_q ? cyc + 1 + LEN_WINDOW : cyc + 1;
+      end
       if (dec_strobe !== 1'b1) begin
-        symbol_exp = port_clear_q ? 3'd0 : port_symbol_q;
-        soft_exp = port_clear_q ? 12'd0 : port_soft_q;
-        error_exp = port_clear_q ? 12'd0 : port_error_q;
-        if (port_clear_q) where = " after the first restart cycle";
-        else if (o.restart && !port_restart_q) where = " in the first restart cycle";
+        held = dec_symbol === port_symbol_q && dec_soft === port_soft_q &&
+            dec_error === port_error_q;
+        cleared = dec_symbol === 3'd0 && dec_soft === 12'd0 && dec_error === 12'd0;
+        if (o.restart && !port_restart_q) where = " in the first restart cycle";
         else if (o.restart) where = " in restart";
         else where = "";
-        if (dec_symbol !== symbol_exp || dec_soft !== soft_exp || dec_error !== error_exp)
+        if (cyc == port_clear_by && !cleared)
           fail($sformatf(
-               "decision outputs changed without dec_strobe%s: symbol %0d soft 0x%03h error 0x%03h, expected symbol %0d soft 0x%03h error 0x%03h",
-               where, dec_symbol, dec_soft, dec_error, symbol_exp, soft_exp, error_exp));
+               "decision outputs not cleared by the restart in cycle %0d: symbol %0d soft 0x%03h error 0x%03h",
+               port_clear_from - 1, dec_symbol, dec_soft, dec_error));
+        else if (!held && !(cleared && cyc >= port_clear_from && cyc <= port_clear_by))
+          fail($sformatf(
+               "decision outputs changed without dec_strobe%s: symbol %0d soft 0x%03h error 0x%03h, held symbol %0d soft 0x%03h error 0x%03h",
+               where, dec_symbol, dec_soft, dec_error, port_symbol_q, port_soft_q,
+               port_error_q));
       end
-      port_clear_q = o.restart && !port_restart_q;
       port_restart_q = o.restart;
+      port_auto_q = model.auto_rst_next;
       port_symbol_q = dec_symbol;
       port_soft_q = dec_soft;
       port_error_q = dec_error;
