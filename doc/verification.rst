@@ -41,8 +41,9 @@ Testbench
        cursor basepoint of every symbol for the latency checker
    * - top testbench
      - dv/tb/pk_tb_top.sv, dv/tb/pk_tb_lib.svh
-     - clock, reset, scoreboard of every decision, latency checker, cycle
-       watchdog, test selection by ``+TEST``
+     - clock, reset, scoreboard of every decision, hold check of the
+       decision ports, latency checker, cycle watchdog, test selection by
+       ``+TEST``
    * - APB master
      - dv/tb/pk_apb_bfm.sv
      - reads, writes and expected errors, idle cycles and back-to-back
@@ -223,14 +224,18 @@ Top-level tests
 ---------------
 
 Every top-level test compares each decision, soft value and error with the
-model and checks its latency. Register reads that the specification lets
-follow their events within 8 cycles are compared with the model's values over
-those cycles. A counter may also read any value inside one step of the model,
-because a sample saturation and a symbol saturation of one class in the same
-cycle both count and may reach the register in different cycles. The list in
-``dv/mk/top.mk`` names the build of each run. ``make test_top_long`` runs the
-long versions of the echo and timing tests (``+LEN=20``), outside the
-per-landing run.
+model and checks its latency. In every cycle without dec_strobe the testbench
+also checks that dec_symbol, dec_soft and dec_error keep their value, except
+that a restart clears them to zero at the edge that ends its first cycle.
+After an automatic restart the clear is accepted up to 8 cycles late, because
+the model does not place every automatic restart to the cycle. Register reads
+that the specification lets follow their events within 8 cycles are compared
+with the model's values over those cycles. A counter may also read any value
+inside one step of the model, because a sample saturation and a symbol
+saturation of one class in the same cycle both count and may reach the
+register in different cycles. The list in ``dv/mk/top.mk`` names the build of
+each run. ``make test_top_long`` runs the long versions of the echo and timing
+tests (``+LEN=20``), outside the per-landing run.
 
 .. list-table::
    :header-rows: 1
@@ -251,6 +256,14 @@ per-landing run.
    * - reset_hard, reset_soft
      - rst_n alone and restart alone in mid-traffic, with an APB access and an
        ADC strobe in the first cycle after each
+   * - reset_dec_hold
+     - restarts whose first cycle is the cycle of the next dec_strobe on the
+       32-cycle symbol grid: six CTRL.RESTART writes with the access phase in
+       the cycle before, then internal restarts from a short AGC budget under
+       CTRL.AUTO_RESTART at three cursors, with channel and random banks. The
+       decision ports must still show the last emitted symbol in that cycle.
+       The test fails unless every write and every auto restart round met
+       such a cycle
    * - strobe_offgrid, strobe_missing, strobe_stop_data, strobe_stop_agc, strobe_budget
      - off-grid and missing strobes, stopped strobes in AGC and in DATA,
        watchdogs, counters, alarm, lock drop and budget expiry
