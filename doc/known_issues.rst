@@ -23,6 +23,18 @@ Failing tests
   4,270. The run is bit-exact with a latency of 48 + 16 K, so the model drops
   lock in the same place. The cause has not been analysed. On 0_1_1 (seed 85)
   the test passes.
+* ec_err_switch (1_0_1, seed 79) fails its lock watch and its misadjustment
+  check. The switch comes at decision 1,055 and lock at 8,784, and lock then
+  falls 5 times between decisions 8,795 and 9,570 (MSE 0.251 to 0.275 against
+  THR_LOCK_OFF 0.250), each time for 30 to 220 decisions. The coefficient
+  misadjustment is -14.0 dB after the first lock and -13.9 dB after the gear
+  changes, against the -15 dB limit of the echo tests. The run is bit-exact
+  with a latency of 48 + 16 K.
+* ec_err_restart (1_0_1, seed 274, ``make test_top_long``) fails the same
+  way. It locks at decision 7,984, is back 260 and 224 decisions after its
+  two restarts under PAM-8 data (bound 4,000), but lock falls 159 times while
+  watched over 57,200 decisions and the misadjustment stays at -13.6 to
+  -13.9 dB. The run is bit-exact with a latency of 48 + 16 K.
 
 The long runs of ``make test_top_long`` (outside CI) were run in part. Every
 decision of the runs below matched the model, with a latency of 48 + 16 K:
@@ -34,11 +46,13 @@ decision of the runs below matched the model, with a latency of 48 + 16 K:
   TRAIN, over 22 slips.
 * ec_err_cold (1_0_1) locked 69,904 decisions after release with the far end
   talking from the first symbol, on the canceller that formed its filtered
-  levels in cycle b_(i+1) - 1, before the change to cycle b_i + 1.
+  levels in cycle b_(i+1) - 1, before the change to cycle b_i + 1, and without
+  the lock watch. With the watch and the -15 dB misadjustment limit it has
+  not been run to its end.
 * Not run: the five tr_settle runs (which check the integrator to 20 ppm from
   decision 30,000 on), tr_cold on 1_1_1, tr_slip_tails, tr_cursor_slips on
   1_1_1, tr_cursor0_slips, ec_err_cold_fast and ec_err_cold_slow
-  (1_1_1 at +/-200 ppm), ec_err_restart, ec_err_drift, the long ec_tx_faults
+  (1_1_1 at +/-200 ppm), ec_err_drift, the long ec_tx_faults
   with the symbol-error source, and the long ec_converge.
 
 Missed or unmeasured targets
@@ -73,14 +87,12 @@ Missed or unmeasured targets
   path have not been run in their own tests.
 * In ec_err_switch (1_0_1, fixed banks, a 32-decision AGC) the residual source
   reaches only -8.4 dB of coefficient misadjustment before the switch, and
-  the symbol-error gears then bring it to -13.9 dB. The link locks at
-  decision 8,784, but in a run to decision 16,000 lock dropped within 200
-  decisions and did not return (MSE 0.19 to 0.39 against THR_LOCK_OFF 0.25).
-  The CI test checks the switch and the lock and reports whether lock holds.
+  the symbol-error gears then bring it to -13.9 dB, short of the -15 dB limit,
+  and lock does not hold (see "Failing tests").
 * After the switch the coefficient misadjustment levels off (-17.4 dB in
   ec_err_cold), because the symbol error does not see the part of the echo
   that the FFE does not pass, and that part can drift with sign noise. The
-  tests check it against -10 dB. The misadjustment at the slicer is not
+  tests check it against -15 dB. The misadjustment at the slicer is not
   measured at the top level.
 * ``make convergence`` locks on ch33 at symbol 75,694 from the cold start,
   within the 150,000 symbols of the target, but drops lock once before symbol

@@ -1140,8 +1140,8 @@ cycle counts far more than one that checks every transaction.
 The echo runs with the symbol-error source were run on their own, with the
 seeds of ``dv/mk/top.mk``. Every decision, soft value, error and echo
 coefficient read matched the model, and the latency was 48 + 16 K cycles on
-every decision. Only ec_err_switch, ec_converge, ec_window, ec_tx_faults and
-ec_reset ran on the current canceller. The other runs were made on the
+every decision. Only ec_err_switch, ec_err_restart, ec_converge, ec_window,
+ec_tx_faults and ec_reset ran on the current canceller. The other runs were made on the
 canceller that formed F_0(i) and F_1(i) in the cycle before the next transmit
 symbol, and have not been repeated.
 
@@ -1151,10 +1151,15 @@ symbol, and have not been repeated.
    * - run
      - result
    * - ec_err_switch, 1_0_1 (``make test``)
-     - passed in 112 s; switch at decision 1,055, lock at decision 8,784,
-       locked with an MSE of 0.120 at decision 9,537; coefficient
-       misadjustment -8.4 dB at the switch and -13.9 dB from decision 8,000;
-       9,645 decisions
+     - failed (a known failure); switch at decision 1,055, lock at decision
+       8,784, then lock fell 5 times by decision 9,570 with the MSE at 0.251
+       to 0.275; coefficient misadjustment -8.4 dB at the switch, -14.0 dB
+       after the first lock and -13.9 dB after the gear changes, against
+       -15 dB; 9,645 decisions
+   * - ec_err_restart, 1_0_1 (``make test_top_long``)
+     - failed; first lock at decision 7,984, back 260 and 224 decisions after
+       the two restarts under data, lock fell 159 times while watched,
+       misadjustment -13.6 to -13.9 dB; 57,200 decisions
    * - ec_err_cold, 1_0_1 (``make test_top_long``), earlier canceller
      - passed; switch at decision 3,071, lock 69,904 decisions after the
        release; coefficient misadjustment -16.6 dB at decision 5,000 and
@@ -1185,5 +1190,6 @@ Not run yet
   decision 30,000 on, have not been run long.
 * Accuracy of the timing builds at +200 and -200 ppm against the float64
   timing model.
-* ec_err_cold_fast and ec_err_cold_slow (1_1_1), ec_err_restart, ec_err_drift
-  and the long ec_tx_faults with the symbol-error source.
+* ec_err_cold (1_0_1) with the lock watch, ec_err_cold_fast and
+  ec_err_cold_slow (1_1_1), ec_err_drift and the long ec_tx_faults with the
+  symbol-error source.

@@ -136,7 +136,8 @@ top_build: $(foreach c,$(TOP_CONFIGS),$(call top_bin,$(c)))
 TOP_XFAIL := \
 	tr_cursor0_slips.0_1_1:no_lock_within_6000_decisions \
 	tr_cursor0_slips.1_1_1:no_lock_within_6000_decisions \
-	tr_cursor_slips.1_1_1:lock_dropped_while_the_loop_tracks
+	tr_cursor_slips.1_1_1:lock_dropped_while_the_loop_tracks \
+	ec_err_switch.1_0_1:while_the_canceller_tracks:canceller_misadjustment
 
 top_field = $(word $(2),$(subst :, ,$(1)))
 

@@ -472,16 +472,33 @@ always @(negedge clk) begin
   end
 end
 
-// Every fall of lock while set is a failure
+// Every fall of lock while set is a failure, a rollback hold included. The tests clear the watch
+// before a restart and set it again once lock has returned.
 bit ec_watch_lock = 0;
+bit ec_lock_seen = 1;  // lock high, or not watched, in the previous cycle
 int ec_lock_drops = 0;
 
 always @(negedge clk) begin
   if (ec_watch_lock && model.lock == 0 && !model.restart_q) begin
-    ec_lock_drops++;
-    if (ec_lock_drops == 1) fail("lock dropped while the canceller tracks");
+    if (ec_lock_seen) begin
+      string cause;
+      cause = model.hold ? ", rollback hold" : "";
+      ec_lock_drops++;
+      fail($sformatf("lock low at decision %0d while the canceller tracks, MSE %.3f against THR_LOCK_OFF %.3f%s",
+                     model.n_dec, real'(model.mse) / 65536.0,
+                     real'(model.cfg[R_THR_LOCK_OFF][23:0]) / 65536.0, cause));
+    end
+    ec_lock_seen = 0;
+  end else begin
+    if (ec_watch_lock && !ec_lock_seen)
+      $display("[tb] decision %0d: lock back, MSE %.3f", model.n_dec, real'(model.mse) / 65536.0);
+    ec_lock_seen = 1;
   end
 end
+
+task automatic ec_report_lock_watch();
+  $display("[tb] lock fell %0d times while watched", ec_lock_drops);
+endtask
 
 // Polls STATUS until lock, and returns the decisions it took
 task automatic ec_wait_lock(input int budget, input string step, output longint took);
@@ -504,12 +521,10 @@ task automatic ec_check_switch();
              model.ec_switch_dec, model.ec_err_updates);
 endtask
 
-// After the switch the coefficients keep the error in the part of the echo that the FFE does not
-// pass to the slicer, so the symbol-error runs take a looser limit than ec_mis_limit.
 task automatic ec_check_misadjustment(input string step);
   real mis = ec_misadjustment_db();
   $display("[tb] decision %0d: %s, canceller misadjustment %.1f dB", model.n_dec, step, mis);
-  if (mis > setting("ec_err_mis_limit", -10.0))
+  if (mis > ec_misadjustment_limit())
     fail($sformatf("%s: canceller misadjustment %.1f dB", step, mis));
 endtask
 
@@ -546,12 +561,14 @@ task automatic ec_restart_under_data(input int bound, output longint took);
   bit [31:0] d;
   ec_wait_far_data();
   wait_decisions(int'(setting("ec_restart_after", 200)));
+  ec_watch_lock = 0;
   configure_link(8);
   ec_setup_track();
   rd(R_EC_ERR, d);
   u_src.set_train_len(int'(setting("ec_restart_train", 16000)));
   release_restart(CTRL_RUN);
   ec_wait_lock(bound, "back after the restart under data", took);
+  ec_watch_lock = 1;
   ec_check_switch();
 endtask
 
@@ -577,6 +594,7 @@ task automatic test_ec_err_switch();
   int sh = ec_track_shift();
   ec_err_link(int'(setting("ec_err_train", 16000)));
   ec_wait_lock(int'(setting("ec_err_lock", 14000)) * len_scale, "first lock", took);
+  ec_watch_lock = 1;
   ec_check_switch();
   wait_decisions(300);
   ec_check_misadjustment("after the first lock");
@@ -604,6 +622,7 @@ task automatic test_ec_err_switch();
   qrd(12'(R_CNT + 4 * CNT_SAT_EC), d);
   read_monitors();
   ec_read_all();
+  ec_report_lock_watch();
   min_decisions = 4000;
 endtask
 
@@ -613,6 +632,7 @@ task automatic test_ec_err_restart();
   int bound = int'(setting("ec_restart_lock", 4000));
   ec_err_link(int'(setting("ec_err_train", 16000)));
   ec_wait_lock(int'(setting("ec_err_lock", 14000)), "first lock", took);
+  ec_watch_lock = 1;
   ec_check_switch();
   for (int r = 0; r < 2; r++) begin
     ec_restart_under_data(bound, took);
@@ -624,6 +644,7 @@ task automatic test_ec_err_restart();
   end
   read_monitors();
   ec_read_all();
+  ec_report_lock_watch();
   min_decisions = 8000;
 endtask
 
@@ -658,6 +679,7 @@ endtask
 
 task automatic test_ec_err_cold(input real ppm);
   ec_err_cold_link(ppm);
+  ec_watch_lock = 1;
   wait_decisions(500);
   ec_check_misadjustment("after the cold start");
   $display("[tb] decision %0d: lock %0d, MSE %.3f", model.n_dec, model.lock,
@@ -665,6 +687,7 @@ task automatic test_ec_err_cold(input real ppm);
   if (TR != 0) tr_check_integrator(ppm, 20.0);
   read_monitors();
   ec_read_all();
+  ec_report_lock_watch();
   min_decisions = 10000;
 endtask
 
@@ -678,5 +701,6 @@ task automatic test_ec_err_drift();
   ec_check_misadjustment("after the echo path drift");
   read_monitors();
   ec_read_all();
+  ec_report_lock_watch();
   min_decisions = 10000;
 endtask
