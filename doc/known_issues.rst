@@ -34,7 +34,11 @@ Failing tests
   way. It locks at decision 7,984, is back 260 and 224 decisions after its
   two restarts under PAM-8 data (bound 4,000), but lock falls 159 times while
   watched over 57,200 decisions and the misadjustment stays at -13.6 to
-  -13.9 dB. The run is bit-exact with a latency of 48 + 16 K.
+  -13.9 dB. The switch check that follows each relock also fails, because
+  lock returns before the 1,024 counting decisions that the switch needs
+  after a restart, so the test checks too early. The run is bit-exact with a
+  latency of 48 + 16 K. It counts more errors than the testbench prints, so
+  it is not in ``TOP_XFAIL`` and fails ``make test_top_long`` (outside CI).
 
 The long runs of ``make test_top_long`` (outside CI) were run in part. Every
 decision of the runs below matched the model, with a latency of 48 + 16 K:
@@ -44,11 +48,10 @@ decision of the runs below matched the model, with a latency of 48 + 16 K:
 * tr_drift (0_1_1) ran 50,754 decisions instead of its full length, with the
   FFE centroid between 9.094 and 9.156 taps against 9.156 at the end of
   TRAIN, over 22 slips.
-* ec_err_cold (1_0_1) locked 69,904 decisions after release with the far end
-  talking from the first symbol, on the canceller that formed its filtered
-  levels in cycle b_(i+1) - 1, before the change to cycle b_i + 1, and without
-  the lock watch. With the watch and the -15 dB misadjustment limit it has
-  not been run to its end.
+* ec_err_cold (1_0_1) switched at decision 3,071 and locked 69,890 decisions
+  after release with the far end talking from the first symbol. Lock held
+  over the 500 decisions that the test watches, with an MSE of 0.015 at the
+  end, and the coefficient misadjustment was -17.5 dB.
 * Not run: the five tr_settle runs (which check the integrator to 20 ppm from
   decision 30,000 on), tr_cold on 1_1_1, tr_slip_tails, tr_cursor_slips on
   1_1_1, tr_cursor0_slips, ec_err_cold_fast and ec_err_cold_slow
@@ -82,15 +85,14 @@ Missed or unmeasured targets
   timing model has not been run.
 * Echo canceller convergence with the far end talking from the first symbol
   is shown on 1_0_1 only (ec_err_cold above), not on 1_1_1 at +/-200 ppm. The
-  restart under PAM-8 data (bound of 4,000 decisions proposed, 1,446
-  measured in an earlier form of ec_err_switch) and the drift of the echo
-  path have not been run in their own tests.
+  drift of the echo path (ec_err_drift) has not been run.
 * In ec_err_switch (1_0_1, fixed banks, a 32-decision AGC) the residual source
   reaches only -8.4 dB of coefficient misadjustment before the switch, and
   the symbol-error gears then bring it to -13.9 dB, short of the -15 dB limit,
   and lock does not hold (see "Failing tests").
-* After the switch the coefficient misadjustment levels off (-17.4 dB in
-  ec_err_cold), because the symbol error does not see the part of the echo
+* After the switch the coefficient misadjustment levels off (-17.5 dB in
+  ec_err_cold, -13.6 to -14.0 dB on the fixed banks of ec_err_switch and
+  ec_err_restart), because the symbol error does not see the part of the echo
   that the FFE does not pass, and that part can drift with sign noise. The
   tests check it against -15 dB. The misadjustment at the slicer is not
   measured at the top level.

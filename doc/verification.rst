@@ -1140,8 +1140,8 @@ cycle counts far more than one that checks every transaction.
 The echo runs with the symbol-error source were run on their own, with the
 seeds of ``dv/mk/top.mk``. Every decision, soft value, error and echo
 coefficient read matched the model, and the latency was 48 + 16 K cycles on
-every decision. Only ec_err_switch, ec_err_restart, ec_converge, ec_window,
-ec_tx_faults and ec_reset ran on the current canceller. The other runs were made on the
+every decision. ec_err_switch, ec_err_restart, ec_err_cold, ec_converge,
+ec_window, ec_tx_faults and ec_reset ran on the current canceller. The other runs were made on the
 canceller that formed F_0(i) and F_1(i) in the cycle before the next transmit
 symbol, and have not been repeated.
 
@@ -1160,11 +1160,10 @@ symbol, and have not been repeated.
      - failed; first lock at decision 7,984, back 260 and 224 decisions after
        the two restarts under data, lock fell 159 times while watched,
        misadjustment -13.6 to -13.9 dB; 57,200 decisions
-   * - ec_err_cold, 1_0_1 (``make test_top_long``), earlier canceller
-     - passed; switch at decision 3,071, lock 69,904 decisions after the
-       release; coefficient misadjustment -16.6 dB at decision 5,000 and
-       -17.4 dB from decision 10,000 to lock; MSE 0.016 to 0.022 in TRAIN
-       from decision 15,000; 70,512 decisions
+   * - ec_err_cold, 1_0_1 (``make test_top_long``)
+     - passed; switch at decision 3,071, lock 69,890 decisions after the
+       release, no fall of lock over the 500 decisions watched; coefficient
+       misadjustment -17.5 dB; MSE 0.015 at the end; 70,498 decisions
    * - ec_err_switch with the drift and the restart that are now in the long
        runs, 1_0_1, earlier canceller
      - lock lost within 200 decisions of the first lock and not regained by
@@ -1190,6 +1189,5 @@ Not run yet
   decision 30,000 on, have not been run long.
 * Accuracy of the timing builds at +200 and -200 ppm against the float64
   timing model.
-* ec_err_cold (1_0_1) with the lock watch, ec_err_cold_fast and
-  ec_err_cold_slow (1_1_1), ec_err_drift and the long ec_tx_faults with the
-  symbol-error source.
+* ec_err_cold_fast and ec_err_cold_slow (1_1_1), ec_err_drift and the long
+  ec_tx_faults with the symbol-error source.

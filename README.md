@@ -125,7 +125,7 @@ not measured (see `doc/known_issues.rst`).
 | accuracy over the 40-channel set, cold start | ch00 to ch03 run, each within 0.05 dB of the float64 cold start, bit-exact; 36 channels not run | within 0.5 dB on 36 of 40 channels | `make accuracy_cold` |
 | convergence on ch33 from the cold start, at the noise where the float64 model reaches 24 dB | lock at symbol 75,694 (75,702 after reset), float64 model 75,714; one lock drop, after symbol 100,361; 22.45 dB over symbols 190,000 to 200,000 (float64 22.54 dB); bit-exact | lock within 150,000 symbols of reset, no drop to 200,000 | `make convergence` |
 | short cold start on ch04 | lock at symbol 6,808 (float64 6,731), no lock drop, bit-exact | lock, no drop | `make test` (test_convergence_cold_short) |
-| echo canceller cold start with the far end talking from the first symbol, ch27, echo 9 dB above the far end, build 1_0_1 | switch at decision 3,071, lock 69,904 decisions after release, bit-exact over 70,512 decisions, on the canceller before its filtered levels moved to cycle b_i + 1 and without the lock watch; whether lock holds was not measured | lock within 150,000 symbols, and a lock that holds | `make test_top_long` (ec_err_cold) |
+| echo canceller cold start with the far end talking from the first symbol, ch27, echo 9 dB above the far end, build 1_0_1 | switch at decision 3,071, lock 69,890 decisions after release, no fall of lock over the 500 decisions watched after it, coefficient misadjustment -17.5 dB, bit-exact over 70,498 decisions | lock within 150,000 symbols, and a lock that holds | `make test_top_long` (ec_err_cold) |
 | echo canceller switch and lock on fixed banks, build 1_0_1 | switch at decision 1,055, lock at 8,784, bit-exact over 9,645 decisions; lock does not hold (it falls 5 times by decision 9,570, MSE 0.251 to 0.275 against THR_LOCK_OFF 0.250) and the coefficient misadjustment stays at -13.9 to -14.0 dB against the -15 dB limit, a known failure | a lock that holds | `make test` (ec_err_switch) |
 | echo canceller slicer misadjustment, float64 model, ch33, ch17 and ch27, far end talking from the first symbol | below -30 dB by symbol 9,000 at every interpolator fraction from 0 to 0.95 and at +/-200 ppm; -42.9 to -53.0 dB at symbol 30,000 | about -30 dB for the hand-over | `make float_echo` |
 | timing cold start of build 0_1_1 on ch04 at +/-200 ppm, every group adapting | lock at decision 68,110 for both signs, no lock drop over the next 40,000 decisions, bit-exact | lock within 150,000 symbols | `make test_top_long` (tr_cold_m200, tr_cold_p200) |
