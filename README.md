@@ -119,7 +119,7 @@ not measured (see `doc/known_issues.rst`).
 | figure | measured | requirement | target |
 |---|---|---|---|
 | latency, every decision of every top-level run | 48 + 16 K cycles after the cursor basepoint in all five builds, including runs with slips | at most 48 + 16 K, one constant | `make test` (test_top) |
-| decisions, soft values and errors against the reference model | every decision of every top-level run bit-exact; tr_cursor0_slips (0_1_1, 1_1_1) fails its own lock check and tr_cursor_slips (1_1_1) its lock watch at +200 ppm, both listed in `doc/known_issues.rst` | bit-exact | `make test` (test_top) |
+| decisions, soft values and errors against the reference model | every decision of every top-level run bit-exact; tr_cursor0_slips (0_1_1, 1_1_1) fails its own lock check, tr_cursor_slips (1_1_1) its lock watch at +200 ppm and ec_err_switch (1_0_1) its lock watch and misadjustment limit, all listed in `doc/known_issues.rst` | bit-exact | `make test` (test_top) |
 | accuracy, short run on ch04 | 31.05 dB against 30.96 dB for the float64 model, bit-exact | within 0.5 dB on 36 of 40 channels | `make test` (test_accuracy_short) |
 | accuracy over the 40-channel set, warm start | 40 of 40 channels within 0.5 dB (largest difference 0.12 dB, ch08), every run bit-exact, measured before the cold start-up changed | within 0.5 dB on 36 of 40 channels | `make accuracy` |
 | accuracy over the 40-channel set, cold start | ch00 to ch03 run, each within 0.05 dB of the float64 cold start, bit-exact; 36 channels not run | within 0.5 dB on 36 of 40 channels | `make accuracy_cold` |
