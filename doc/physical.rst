@@ -301,9 +301,10 @@ pk_dfe (30,955 cells, 2,098 flops) was laid out by ``make pnr SYN_TOP=pk_dfe``
 from bf9503f, whose RTL differs from 5b74229 only in pk_dfe, which keeps its
 decision ports through a restart. After global route the flow reports a
 setup slack of 238.8 ps and a hold slack of 26.0 ps, the worst of both
-corners. The detailed route did not finish. It was stopped twice for memory
-while a top-level testbench was being built beside it, the second time at
-7.0 GB after 20 % of its first pass.
+corners. The detailed route did not finish. It was stopped three times while
+top-level testbenches were being built beside it, the last time at 8.5 GB
+after 90 % of its first pass, with 3,633 violations left for the later
+passes.
 
 The other pieces (pk_ffe, pk_seq, pk_tr, pk_regs, pk_mon_bank, pk_mon_prop,
 pk_mon_project, pk_ec_store, pk_adapt_sens and pk_adapt_lane) were not laid
