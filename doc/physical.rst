@@ -304,7 +304,9 @@ setup slack of 238.8 ps and a hold slack of 26.0 ps, the worst of both
 corners. The detailed route did not finish. It was stopped three times while
 top-level testbenches were being built beside it, the last time at 8.5 GB
 after 90 % of its first pass, with 3,633 violations left for the later
-passes.
+passes. That run also predates the change that carries the FFE saturation
+flag of a symbol to its decision, so the current pk_dfe has not been laid
+out.
 
 The other pieces (pk_ffe, pk_seq, pk_tr, pk_regs, pk_mon_bank, pk_mon_prop,
 pk_mon_project, pk_ec_store, pk_adapt_sens and pk_adapt_lane) were not laid
