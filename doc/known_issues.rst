@@ -194,11 +194,9 @@ Verification gaps
 * The exact cycle of an rmax change, of an automatic restart and of the AGC
   freeze on the sample that enters DATA or FAIL is checked only coarsely at the
   top level.
-* A clean-clone run of ``.ci/run`` on this 8-core machine took 30 minutes
-  18 seconds, at the 30 minutes that CI aims at. In that run the coverage
-  step stopped on a test target that its check did not know (test_top),
-  which is now fixed; ``make coverage`` on the results of that run then
-  passed. The five top-level builds are generated one at a time, because
+* A clean-clone run of ``.ci/run`` on this 8-core machine took 45 minutes
+  with an empty compiler cache, over the 30 minutes that CI aims at. The five
+  top-level builds are generated one at a time, because
   Verilator takes up to 16 GB for each with coverage on, and two at once ran
   the machine out of memory.
 * Coverage counts what Verilator instruments. A continuous assignment

@@ -1096,9 +1096,8 @@ Results
 -------
 
 The last run of ``bash .ci/run`` on a clean clone passed lint and elab on the
-five builds, every test target and the four proofs, and killed all 45
-mutants. Its coverage step stopped on a make check that did not know the
-target test_top, which is fixed; ``make coverage`` on the same results passed.
+five builds, every test target, coverage and the four proofs, and killed all
+45 mutants.
 
 .. list-table::
    :header-rows: 1
@@ -1108,7 +1107,7 @@ target test_top, which is fixed; ``make coverage`` on the same results passed.
    * - test_ffe
      - 1301 passed, 0 failed
    * - test_dfe
-     - 44119 passed, 0 failed in each biquad build
+     - 44058 passed, 0 failed in each biquad build
    * - test_adapt
      - 257758, 258158 and 254758 passed, 0 failed
    * - test_ec
@@ -1128,7 +1127,7 @@ target test_top, which is fixed; ``make coverage`` on the same results passed.
    * - test_accuracy_short, test_convergence_short, test_convergence_cold_short
      - passed
    * - test_top
-     - 71 passed, 0 failed, 2 known failures (see the known issues)
+     - 74 passed, 0 failed, 4 known failures (see the known issues)
    * - mutants
      - 45 of 45 killed
    * - formal

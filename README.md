@@ -133,8 +133,8 @@ not measured (see `doc/known_issues.rst`).
 | slips at full ppm with every group adapting | 5 slips at -200 ppm (0_1_1) and 6 at +200 ppm (1_1_1), no lock drop | no lock drop, constant latency | `make test` (tr_slip_tails_m200, tr_slip_tails_p200) |
 | FFE centroid at +200 ppm, every group adapting | 9.094 to 9.156 taps against 9.156 at the end of TRAIN over 50,754 decisions (the run was shortened) | within 0.5 tap | `make test_top_long` (tr_drift) |
 | timing cold start on the worst lines, float64 model | ch17, ch22 and ch33 lose the phase at 0 and -200 ppm; ch04 settles within 20 ppm at all three offsets | lock from a cold start on the worst channel | `make float_timing` |
-| line and branch coverage of the RTL over the CI runs | lines 2,968 of 2,968, branches 868 of 876 (99.1 %), every unit above 90 % of branches, 64 of 64 cover points, nothing excluded | 90 % of lines and of branches | `make coverage` |
-| CI run (`bash .ci/run`) on a clean clone on this 8-core machine | 30 minutes 18 seconds wall-clock; top-level runs 71 passed, 2 known failures; 45 of 45 mutants killed; the four proofs passed (coverage stopped on a make check fixed since, then passed on the same results) | aims at 30 minutes | `.ci/run` |
+| line and branch coverage of the RTL over the CI runs | lines 2,973 of 2,973, branches 868 of 876 (99.1 %), every unit above 90 % of branches, 64 of 64 cover points, nothing excluded | 90 % of lines and of branches | `make coverage` |
+| CI run (`bash .ci/run`) on a clean clone on this 8-core machine | 45 minutes wall-clock with an empty compiler cache; top-level runs 74 passed, 4 known failures; coverage passed; 45 of 45 mutants killed; the four proofs passed | aims at 30 minutes | `.ci/run` |
 | formal proofs | region of A, C and G at 6-bit poles (k-induction, k = 16), atomic bank swap (k = 4) and the sequencer's bound (k = 4) at full width, all proven | proofs at reduced widths | `make formal` |
 | mutants | 45 of 45 killed, none waived; rows M55 to M59 drawn for the lines changed since the last draw | 30 drawn, at most 2 waived | `make mutants` |
 | size after synthesis, build 1_1_1, main before the registered APB read, the timing anchor and the symbol-error canceller | 272,200 cells, 27,227 flops | | `make synth_sta` |
